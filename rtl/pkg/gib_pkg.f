@@ -1,0 +1,1 @@
+rtl/pkg/gib_pkg.sv
