@@ -1,0 +1,35 @@
+# Lint tops of the common cells, group B (RAMs, clock gate, synchronizers, SECDED). These cells
+# do not use the shared package; each is also checked by make elab.
+LINT_TOPS += gib_ram_1p
+gib_ram_1p_LINT_FILES := rtl/common/gib_common_b.f
+gib_ram_1p_ELAB := 1
+LINT_TOPS += gib_ram_1r1w
+gib_ram_1r1w_LINT_FILES := rtl/common/gib_common_b.f
+gib_ram_1r1w_ELAB := 1
+LINT_TOPS += gib_clock_gate
+gib_clock_gate_LINT_FILES := rtl/common/gib_common_b.f
+gib_clock_gate_ELAB := 1
+LINT_TOPS += gib_sync_2ff
+gib_sync_2ff_LINT_FILES := rtl/common/gib_common_b.f
+gib_sync_2ff_ELAB := 1
+LINT_TOPS += gib_reset_sync
+gib_reset_sync_LINT_FILES := rtl/common/gib_common_b.f
+gib_reset_sync_ELAB := 1
+LINT_TOPS += gib_pulse_sync
+gib_pulse_sync_LINT_FILES := rtl/common/gib_common_b.f
+gib_pulse_sync_ELAB := 1
+LINT_TOPS += gib_handshake_sync
+gib_handshake_sync_LINT_FILES := rtl/common/gib_common_b.f
+gib_handshake_sync_ELAB := 1
+LINT_TOPS += gib_secded_enc
+gib_secded_enc_LINT_FILES := rtl/common/gib_common_b.f
+gib_secded_enc_ELAB := 1
+LINT_TOPS += gib_secded_syn
+gib_secded_syn_LINT_FILES := rtl/common/gib_common_b.f
+gib_secded_syn_ELAB := 1
+LINT_TOPS += gib_secded_cor
+gib_secded_cor_LINT_FILES := rtl/common/gib_common_b.f
+gib_secded_cor_ELAB := 1
+LINT_TOPS += gib_secded_dec
+gib_secded_dec_LINT_FILES := rtl/common/gib_common_b.f
+gib_secded_dec_ELAB := 1
