@@ -1,0 +1,378 @@
+Ordering and hazards
+====================
+
+.. contents::
+   :local:
+   :depth: 1
+
+This chapter lists the ordering and hazard rules of the cache. For each rule it states
+what is guaranteed, the hazard the rule prevents and the unit that enforces it. The rules
+together give the memory model seen by the requesters:
+
+- Each line has one order of accesses: the order in which the accesses are performed at
+  the line's home bank. Every read returns the value of the latest write to each byte in
+  that order.
+- A write is performed no later than its write response (B) is sent; a read or atomic
+  that is accepted after a B was sent, from any port, is ordered after that write.
+- AXI order per port and ID is kept as the AMBA AXI Protocol Specification requires
+  (transaction ordering rules: same-ID reads and same-ID writes in order; no order
+  between the read and write channels).
+
+Per-ID order at the ports
+-------------------------
+
+**Rule.** Read data of transactions with the same ``ARID`` on one port is returned in AR
+order; write responses with the same ``AWID`` are returned in AW order. Transactions with
+different IDs may complete in any order. Each port keeps one ordering table per channel
+with ``CFG.ids_tracked`` entries (ID, count of outstanding transactions, tail of the ID's
+list); a new ID that finds its table full waits at the AR or AW channel (``s_arready`` or
+``s_awready`` low) until an entry frees.
+
+**Hazard.** Banks complete lines out of order (hits pass misses, banks differ in load),
+so without the tables same-ID responses could leave in the wrong order.
+
+**Enforced by** ``gib_port``: the read reorder buffer releases a burst's R beats only
+when every older same-ID read burst has sent its last beat; B is released in the same
+way.
+
+Atomics use their ID on both channels
+-------------------------------------
+
+**Rule.** An atomic transaction's ``AWID`` is treated as in use on both the write and the
+read channel from the AW handshake until its B (and, for AtomicLoad, AtomicSwap and
+AtomicCompare, its R) has been sent. The port does not start an atomic while a read or
+write with the same ID is outstanding, and accepts no read or write with that ID while the
+atomic is outstanding (both wait at their address channel).
+
+**Hazard.** The atomic's read data uses ``RID`` = ``AWID``; interleaved with a read of the
+same ID it would break per-ID read order, and the AXI specification forbids the master to
+reuse that ID meanwhile (AMBA AXI Protocol Specification, section A7.4, Atomic
+transactions). The port checks it rather than trusting the master, so a faulty master
+cannot corrupt another transaction's order.
+
+**Enforced by** ``gib_port`` (both ordering tables hold an entry for the atomic).
+
+R beats of one burst are never interleaved
+------------------------------------------
+
+**Rule.** Once the first R beat of a burst has been sent, the port sends the burst's
+remaining beats before any beat of another burst. A burst starts when its first line has
+returned; a later line of the same burst that has not returned yet causes a gap on R (no
+other burst's beats fill it).
+
+**Hazard.** AXI4 allows read data of different IDs to interleave, but many requesters (and
+this specification) do not accept interleaving; per-ID order alone does not forbid it.
+
+**Enforced by** ``gib_port`` (one R burst in progress at a time).
+
+Read slots are allocated in AR order before a request leaves
+------------------------------------------------------------
+
+**Rule.** The port allocates one read slot per line, in AR order, before the line request
+leaves the port; a line request is never sent without its slot. A burst longer than the
+free slots sends its first lines and the rest as slots free; slots free in order as their
+beats leave on R. Write slots are allocated in AW order the same way and free when B is
+sent.
+
+**Hazard.** If a return could find no slot, the port would have to refuse it; a refused
+return would block the bank's output and, through the response crossbar, returns to other
+ports, and could deadlock (the port waiting for an older line that sits behind the blocked
+return). Allocation in AR order prevents a younger burst from taking every slot while an
+older burst of the same ID, which the port must finish first, has none.
+
+**Enforced by** ``gib_port``; the response crossbar relies on ``ready`` always high at the
+ports (``gib_rd_ret_if``, ``gib_wr_done_if``).
+
+A burst spanning lines is merged in order
+-----------------------------------------
+
+**Rule.** The lines of one burst may return from different banks in any order; the port
+sends their beats in address (burst) order, and the B of a write burst is sent when every
+line of it is done, with the worst response (DECERR over SLVERR over OKAY).
+
+**Hazard.** Out-of-order line completion would otherwise reorder data within a burst.
+
+**Enforced by** ``gib_port``.
+
+Write data follows AW order
+---------------------------
+
+**Rule.** W beats belong to the oldest AW whose data is incomplete (AXI4 has no ``WID``).
+A write line request leaves the port only when all W beats of its line have arrived.
+Within one port, line requests leave in the order of the transactions' acceptance on
+each channel.
+
+**Hazard.** Misassigned W beats corrupt memory; a write flit sent before its last beat
+would carry incomplete data.
+
+**Enforced by** ``gib_port``.
+
+Per-port, per-bank flit order through the crossbar
+--------------------------------------------------
+
+**Rule.** Flits from one port to one bank reach the bank in the order the port sent them,
+and the bank's input queue keeps that order for demand flits.
+
+**Hazard.** Two writes of one ID to one line, or a write and a later read of one line
+after its B, must be performed in that order; a crossbar that reordered them would make
+the older write overwrite the younger or let a read miss a completed write.
+
+**Enforced by** ``gib_req_xbar`` (it grants only a port's head flit; one queue per bank)
+and ``gib_bank`` (first-in first-out input queue).
+
+Per-line order through replay
+-----------------------------
+
+**Rule.** Requests to one line are performed in the order they reach the tag pipeline's
+T3. A request that meets a hazard is put in the replay queue; a new request to a line that
+already waits in the replay queue is put in the replay queue behind it, even if the new
+request itself meets no hazard. Replayed requests to one line re-enter in their queue
+order.
+
+**Hazard.** Without it a younger read could pass an older write to the same line that was
+waiting in the replay queue and return stale data, or a younger write could be performed
+before an older one and be overwritten.
+
+**Enforced by** ``gib_bank``: T3 compares the line address against every valid replay
+queue entry (a parallel compare over at most 16 entries).
+
+Hazards that send a request to the replay queue
+-----------------------------------------------
+
+**Rule.** In T3 a demand request is replayed when:
+
+- its line has a pending MSHR and it may not merge (MSHR full of secondaries, the request
+  is an atomic, or the MSHR does not install the line and the request is a write);
+- its line is in the victim buffer (until the entry's write response returns);
+- its line is locked (by an atomic, a read-modify-write, a scrub or poison write, or a
+  maintenance step), or its set is locked by a maintenance step;
+- an older pass to the same set is still in T1 to T4 and will write a tag entry or reserve
+  a victim way (allocation, fill, dirty-bit update, maintenance or atomic step, parity
+  invalidation), so the younger pass would see stale tags;
+- its line already waits in the replay queue (per-line order);
+- it misses and no MSHR is free, no way of its partition is free of reservations, or its
+  dirty victim finds the victim buffer full.
+
+A replay entry records its cause (MSHR, victim entry, lock, set or resource) and becomes
+eligible when that cause changes state, so a replayed request does not spin through the
+pipeline. Eligible entries re-enter oldest first. A prefetch never replays: any of these
+hazards drops it.
+
+**Enforced by** ``gib_bank``.
+
+Replay admission
+----------------
+
+**Rule.** The pipeline admits a new request (or a prefetch) only while the replay queue
+has a free entry for every demand request in flight that may still be sent to the replay
+queue, from T1 to the correction stage (a read that hits a clean line with an
+uncorrectable word is sent back for re-fetch after its data has been decoded), plus the
+new one. Replayed requests keep their entry until they leave the pipeline for good; fills
+and maintenance or atomic steps never need one.
+
+**Hazard.** A request that must be replayed when the replay queue is full could only
+stall the pipeline (forbidden: nothing stalls the crossbar, and a stalled pipeline would
+block fills) or be lost.
+
+**Enforced by** ``gib_bank`` (an occupancy count of the replay queue and the pipeline).
+
+Data RAM access and read-modify-write
+-------------------------------------
+
+**Rule.** Each pass through the pipeline makes at most one data RAM access, in T4, to one
+way: the read of a hit, the write of a full-line write hit or of a fill, or the read of a
+dirty victim moving to the victim buffer. An operation that must read and then write a
+line (a partial write hit, an atomic, a scrub of a corrected word, a poison write) takes
+two passes: the first reads the line, takes the line lock and leaves the merged line in a
+write-back register; the second, a write step, writes the line and releases the lock.
+While the lock is held every other request to the line replays.
+
+**Hazard.** The data RAM has one port and no write mask. Without the lock, a younger
+request to the line could read the line before the older write step and return stale data,
+or a younger partial write could merge into stale data and then overwrite the older
+write's bytes (a lost update). With at most one access per pass, two passes never compete
+for one RAM port in a cycle.
+
+**Enforced by** ``gib_bank``.
+
+Pipeline input priority
+-----------------------
+
+**Rule.** Each cycle the tag pipeline takes one pass from, in order of priority: a fill;
+an eligible replay; a maintenance or atomic step (including the write step of a
+read-modify-write, scrub or poison write, and the tag initialisation sweep); a new demand
+request from the input queue; a prefetch from the input queue.
+
+**Hazard.** Fills have no ready and release MSHRs, on which every replayed miss waits;
+replays before new requests keep per-line order and bound the replay queue; steps finish
+locked operations and release their locks; prefetches last never delay a demand.
+
+**Enforced by** ``gib_bank``. Fills arrive at most once per two cycles per bank at the
+main configuration's master bandwidth, so lower priorities are not starved.
+
+Merging into an MSHR
+--------------------
+
+**Rule.** A read, exclusive read, write or exclusive write that misses on a line with a
+pending MSHR merges as a secondary target when the MSHR has fewer than
+``CFG.mshr_secondaries`` targets and installs the line. A merged write puts its bytes into
+the MSHR's merge buffer by strobe; at the fill the merge buffer overlays the memory data,
+the line is installed (dirty if any write merged) and every target is answered from the
+merged line. The writes of one MSHR are thus ordered before its reads; an exclusive write
+checks the monitor when it merges. A full-line write miss installs without reading memory:
+it allocates an MSHR (choosing the victim and moving a dirty victim out in that pass) that
+sends no miss request, and a fill step in a later pass, at fill priority, writes the line,
+so that no pass needs two data RAM accesses.
+A read miss with ``read_alloc`` clear allocates an MSHR that returns the data without
+installing it and reserves no way.
+
+**Hazard.** Secondary misses would otherwise each read memory (wasting bandwidth) or be
+answered before the data exists.
+
+**Enforced by** ``gib_bank`` (MSHR file).
+
+Victim way reserved at MSHR allocation
+--------------------------------------
+
+**Rule.** When a miss allocates an MSHR, T4 chooses its victim way by the pseudo-LRU
+state among the ways allowed by the partition's mask, excluding ways that are shut down or
+being shut down, ways reserved by another pending fill and locked lines. The victim's tag
+entry is invalidated then; a dirty victim moves into the victim buffer then (a miss whose
+dirty victim finds the buffer full replays instead of allocating).
+
+**Hazard.** Choosing the way at fill time would make the fill wait for a victim-buffer
+entry or a writeback (fills may never wait), and two pending fills of one set could choose
+the same way, the second overwriting the first's line. Excluding ways being shut down
+keeps a fill out of a way that is about to lose power.
+
+**Enforced by** ``gib_bank``.
+
+Fills never wait
+----------------
+
+**Rule.** The bank takes every fill in the cycle it is presented; the memory interface
+holds ``m_rready`` high and accepts R beats every cycle, interleaved across IDs in any
+order.
+
+**Hazard.** A fill that waited would stall the master R channel for every bank; if the
+bank it waited on needed a fill of another bank to progress (a replay behind a full
+victim buffer, whose writebacks wait behind reads), the cache could deadlock.
+
+**Enforced by** ``gib_bank`` (allocation-time victim, fill at top priority) and
+``gib_mem_if``.
+
+Victim buffer is probed until the write response
+------------------------------------------------
+
+**Rule.** A victim-buffer entry stays allocated, and every lookup compares its line
+against it, until the memory's write response for it returns. A demand request to such a
+line replays; a prefetch is dropped.
+
+**Hazard.** AXI gives no order between a master's read and write channels; a re-miss that
+read DRAM before the writeback was written would return stale data.
+
+**Enforced by** ``gib_bank`` (victim-buffer compare in T3) and ``gib_mem_if`` (write
+done only after ``BRESP``).
+
+Writes over reads past high water
+---------------------------------
+
+**Rule.** The memory interface issues at most one master address (AR or AW) per cycle.
+Reads have priority, except while any bank's victim-buffer occupancy is at or above
+``CFG.victim_high_water`` (``vb_high_water``), when writebacks have priority. The victim
+buffer otherwise drains independently of reads.
+
+**Hazard.** A steady read-miss stream would starve writebacks, the victim buffers would
+fill, and every miss with a dirty victim would replay: a livelock of the write-back path
+and a collapse of miss bandwidth.
+
+**Enforced by** ``gib_mem_if`` with the banks' ``vb_high_water``.
+
+Exclusive monitor rules
+-----------------------
+
+**Rule.** An exclusive write succeeds only if the monitor entry of its ``(port, ID)`` is
+armed for its line when the write is performed or merged; check and write happen in one
+pass of T3, under per-line order, so no other write to the line can come between them.
+Any write that updates the line, and an invalidate of the line, disarms every entry of
+the line. A failed exclusive write writes nothing.
+
+**Hazard.** A lost update: two masters' read-modify-write sequences on one location both
+succeeding.
+
+**Enforced by** ``gib_bank`` (atomics and exclusives unit).
+
+Atomic line lock; atomics hold behind pending fills and victims
+---------------------------------------------------------------
+
+**Rule.** An atomic that hits takes the line lock in T3, reads the line, computes and
+writes the result in a later step; until that write, every other request to the line
+replays and the line cannot be chosen as a victim. An atomic to a line with a pending MSHR
+does not merge: it replays until the fill has been written. An atomic to a line in the
+victim buffer replays until the write response. An atomic that misses allocates an MSHR
+without target data and waits in the replay queue; when the fill installs the line, the
+line is locked for that atomic, which is the first request to the line to execute.
+
+**Hazard.** Read, compute and write of an atomic must not be interleaved with another
+write to the line; executing on a stale copy (the victim being written back, or the line
+before its fill) would lose updates; without the lock at fill a stream of misses to the
+set could evict the line before the atomic replays, indefinitely.
+
+**Enforced by** ``gib_bank`` (atomics and exclusives unit and tag pipeline).
+
+Maintenance ordering
+--------------------
+
+**Rule.** A maintenance step runs in the tag pipeline under the line lock (line scope) or
+the set lock (set/way, sweep, way shutdown), at the "maintenance and atomic steps"
+priority. A step on a line with a pending MSHR waits until the fill has been written and
+then acts on the installed line (so a write merged into the MSHR is cleaned or, for
+invalidate, discarded with it). A step on a set skips ways reserved by a pending fill
+until that fill has been written, then processes them. An operation covers every write
+whose B was sent before the operation was issued to the bank; writes accepted later may
+leave the line dirty again. Clean and clean-invalidate move dirty lines into the victim
+buffer; the operation's done is sent when the writebacks are queued, and the victim
+buffer's probe keeps later accesses ordered after them.
+
+**Hazard.** A range clean-invalidate that passed a line while a write was merging into its
+pending MSHR would leave a dirty line inside the range after the operation completed.
+
+**Enforced by** ``gib_bank`` and ``gib_maint`` (one operation per bank in flight).
+
+Way shutdown
+------------
+
+**Rule.** A way shutdown first removes the way from victim selection in every bank, then
+waits for every fill that had reserved it, then clean-invalidates the way in every set;
+only then does the power controller remove the way's power. Power-up re-initialises the
+way's tags before it is allowed into victim selection.
+
+**Hazard.** A fill (including a prefetch fill) landing in the way after its sweep would
+leave a valid, possibly dirty line in a way that then loses power.
+
+**Enforced by** ``gib_bank``, ``gib_maint`` and ``gib_pwr``.
+
+Quiesce
+-------
+
+**Rule.** On ``qreqn`` low the controller holds AR and AW acceptance at every port, waits
+until every port is not busy and every bank is idle (no pending fill, no victim entry
+awaiting its write response), runs the clean sweep when ``q_clean_first`` asks for it and
+some bank is not clean, waits for idle again, and only then lowers ``qacceptn``.
+
+**Hazard.** Accepting while a fill or a writeback is in flight would let the SoC stop the
+clock or remove power with data in flight (a dirty eviction lost, a fill never written).
+
+**Enforced by** ``gib_pwr`` with the banks' ``idle`` and ``clean``.
+
+Initialisation sweep
+--------------------
+
+**Rule.** After reset and after a way power-up the bank writes every tag entry of the
+affected ways as invalid with correct parity; the ports hold AR and AW acceptance while
+any bank's ``init_busy`` is high (after reset) and the bank allocates into a powered-up
+way only after its sweep.
+
+**Hazard.** Tag RAM contents are random after power-up; a lookup could hit on garbage.
+
+**Enforced by** ``gib_bank`` and ``gib_pwr`` (port hold).
