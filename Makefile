@@ -1,0 +1,221 @@
+# Gibraltar-L2C: lint, test and elaboration flow. Run from the repository root; every output goes
+# under build/ (build/lint/, build/test/<name>/, build/elab/). Each target runs all its checks,
+# prints one line per check and a summary, and exits non-zero if any check failed or could not run
+# (a missing tool, or nothing registered to check).
+#
+#   make lint            On each top of LINT_TOPS and each of its configurations: Verilator
+#                        --lint-only -Wall with the waivers lint/gib_pkg.vlt, lint/common_b.vlt
+#                        and the top's own <top>_LINT_WAIVERS, and slang with
+#                        lint/slang.flags (every warning an error, exceptions justified there).
+#                        On every .sv/.svh under rtl/ and dv/: Verible's format check
+#                        (lint/verible-format.flags, --verify) and a 100-column check. Every
+#                        waiver line in lint/*.vlt has a reason comment; rtl/ has no inline one.
+#   make test            Build (Verilator --binary --timing --assert) and run each test of TESTS;
+#                        tests with the same top, configuration, defines and files share one build
+#                        (build/test/model/). Run log and verdict in build/test/<name>/. A test
+#                        passes if it exits 0, prints a line TEST PASSED and no TEST FAILED.
+#                        The summary ends with the line "N passed, M failed".
+#                        Tests named in dv/tests/known_failing.txt ("name  # reason") still run
+#                        and are reported apart: not counted as failed, not failing make test.
+#   make test-one T=name One test, same rules.
+#   make elab            Yosys read_slang and lint/elab.ys on each top of ELAB_TOPS and each of its
+#                        configurations: no undriven signal, no latch outside gib_clock_gate, no
+#                        combinational loop, no multiply driven net.
+#   make clean           Remove build/lint, build/test and build/elab.
+#
+# Registration, one make fragment per owner (paths relative to the repository root):
+#   lint/mk/<unit>.mk      LINT_TOPS += gib_x
+#                          gib_x_LINT_FILES   := rtl/pkg/gib_pkg.f rtl/if/gib_if.f ... (in order)
+#                          gib_x_LINT_CONFIGS := none          (optional, see Configurations)
+#                          gib_x_ELAB := 1     or    ELAB_TOPS += gib_x   (also run by make elab)
+#   dv/tests/mk/<name>.mk  TESTS += t
+#                          t_TOP := tb_x;  t_FILES := a.sv b.f ...;  t_ARGS := +seed=1 (optional)
+#                          t_CONFIG := dramless_client   (optional; for a top with CONFIG)
+#                          t_DEFINES := NAME NAME=VALUE  (optional; passed as -DNAME...)
+# Configurations: a lint or elab top whose own file (<top>.sv in its file lists) declares
+# `parameter string CONFIG` runs once per name in CONFIGS with -GCONFIG='"name"'; any other top
+# (the common cells) runs once with its defaults, marked "none". <top>_LINT_CONFIGS overrides this
+# with a list of names or none. Elab tops: those listed with ELAB_TOPS += and every lint top with
+# <top>_ELAB := 1, using <top>_LINT_FILES; once the full top gib_l2c_top is registered it is the
+# design that make elab checks.
+
+SHELL := bash
+CONFIGS := datacenter_nvme dramless_client
+
+LINT_MK ?= $(wildcard lint/mk/*.mk)
+TEST_MK ?= $(wildcard dv/tests/mk/*.mk)
+KNOWN_FAILING ?= dv/tests/known_failing.txt
+-include $(LINT_MK)
+-include $(TEST_MK)
+include syn/syn.mk
+
+VERILATOR_JOBS ?= 2
+TEST_TIMEOUT ?= 300
+VLT_WAIVERS := $(sort $(wildcard lint/*.vlt))
+# Waivers applied to a lint top: the package-wide ones, then the top's own (<top>_LINT_WAIVERS),
+# so that one unit's waivers never hide a finding in another top.
+VLT_COMMON := lint/gib_pkg.vlt lint/common_b.vlt
+waivers_of = $(VLT_COMMON) $($(1)_LINT_WAIVERS)
+SV_FILES := $(shell find rtl dv -name '*.sv' -o -name '*.svh' 2>/dev/null | sort)
+ELAB_ALL := $(sort $(ELAB_TOPS) $(foreach t,$(LINT_TOPS),$(if $(filter 1,$($(t)_ELAB)),$(t))))
+ELAB_DESIGN := $(ELAB_ALL)
+
+# --- helpers --------------------------------------------------------------------------------
+# Sources of a top (the .sv entries of its file lists) and its configurations
+srcs_of = $(filter %.sv,$(foreach f,$($(1)_LINT_FILES),$(if $(wildcard $(f)),$(shell cat $(f)))))
+has_config = $(shell grep -lsE 'parameter +string +CONFIG\b' \
+             $(filter %/$(1).sv,$(call srcs_of,$(1))))
+configs_of = $(or $($(1)_LINT_CONFIGS),$(if $(call has_config,$(1)),$(CONFIGS),none))
+jobs_of = $(foreach t,$(1),$(foreach c,$(call configs_of,$(t)),$(t)@$(c)))
+# <top>@<config> -> top, config, and the parameter option (none: no option)
+top_of = $(word 1,$(subst @, ,$(1)))
+cfg_of = $(word 2,$(subst @, ,$(1)))
+gcfg = $(if $(filter-out none,$(2)),$(1)CONFIG='"$(2)"')
+ycfg = $(if $(filter-out none,$(1)),-G CONFIG="$(1)")
+# File list entries: .f as -f options, sources as they are
+flists = $(foreach f,$(1),$(if $(filter %.f,$(f)),-f $(f),$(f)))
+# Run a shell command, output into the log $(1), exit status into $(1).rc
+job = mkdir -p $(dir $(1)); ( $(2) ) > $(1) 2>&1; echo $$? > $(1).rc; \
+      if [ "$$(cat $(1).rc)" = 0 ]; then echo "PASS  $(1)"; else echo "FAIL  $(1)"; fi
+# Summary of logs $(2) under title $(1), with the lines of a failed log that match the extended
+# regular expression $(3); fails on any failure
+report = echo "== $(1) summary"; n=0; bad=0; for l in $(2); do n=$$((n+1)); \
+      if [ "$$(cat $$l.rc 2>/dev/null)" = 0 ]; then echo "PASS  $$l"; else bad=$$((bad+1)); \
+      echo "FAIL  $$l"; grep -E '$(3)' $$l | head -n 40 | sed 's/^/    | /'; fi; done; \
+      echo "$(1): $$((n-bad)) passed, $$bad failed"; [ $$bad = 0 ] && [ $$n -gt 0 ]
+# Fail loudly when a tool is missing
+need = for t in $(1); do command -v $$t > /dev/null || \
+      { echo "error: required tool '$$t' is not on PATH" >&2; exit 1; }; done
+
+.PHONY: all lint test test-one elab clean lint-tools test-tools elab-tools FORCE
+all: lint test elab
+FORCE:
+
+# --- lint -----------------------------------------------------------------------------------
+LINT_JOBS := $(call jobs_of,$(LINT_TOPS))
+LINT_LOGS := $(foreach j,$(LINT_JOBS),build/lint/$(j).verilator.log build/lint/$(j).slang.log) \
+             build/lint/format.log build/lint/columns.log build/lint/waivers.log
+
+# Lines of a failed lint log shown in the summary: diagnostics, unformatted files, long lines
+LINT_SHOW = ^%(Error|Warning)|error:|warning:|Needs formatting|rejected|columns$$|reason|lint_off
+
+lint: $(LINT_LOGS)
+	@[ -n "$(LINT_TOPS)" ] || echo "error: no lint top registered (LINT_TOPS is empty)"
+	@$(call report,lint,$(LINT_LOGS),$(LINT_SHOW)) && [ -n "$(LINT_TOPS)" ]
+
+lint-tools:
+	@$(call need,verilator slang verible-verilog-format awk)
+
+build/lint/%.verilator.log: FORCE | lint-tools
+	@$(call job,$@,verilator --lint-only -Wall $(call waivers_of,$(call top_of,$*)) \
+	  $(call flists,$($(call top_of,$*)_LINT_FILES)) --top-module $(call top_of,$*) \
+	  $(call gcfg,-G,$(call cfg_of,$*)))
+
+build/lint/%.slang.log: FORCE | lint-tools
+	@$(call job,$@,slang -f lint/slang.flags $(call flists,$($(call top_of,$*)_LINT_FILES)) \
+	  --top $(call top_of,$*) $(call gcfg,-G ,$(call cfg_of,$*)))
+
+# --verify returns 0 on a file it cannot parse (it echoes the file), so any output is a failure.
+build/lint/format.log: FORCE | lint-tools
+	@$(call job,$@,rc=0; for f in $(SV_FILES); do \
+	  out=$$(verible-verilog-format --flagfile=lint/verible-format.flags --verify $$f 2>&1) \
+	  && [ -z "$$out" ] || { rc=1; echo "$$out" | grep -F "$$f:" | head -n 5 | grep . \
+	  || echo "$$f: rejected by verible-verilog-format"; }; done; \
+	  echo "$(words $(SV_FILES)) files checked"; exit $$rc)
+
+# Waivers live in lint/*.vlt, each lint_off line under (or ending with) a comment giving the
+# reason; the RTL carries none of its own.
+build/lint/waivers.log: FORCE | lint-tools
+	@$(call job,$@,awk 'FNR == 1 { ok = 0 } /^[ \t]*\/\// { ok = 1; next } \
+	  /^[ \t]*lint_off/ { if (!ok && $$0 !~ /\/\//) { print FILENAME ":" FNR ": no reason given"; \
+	  bad = 1 }; next } NF { ok = 0 } END { exit bad }' /dev/null $(VLT_WAIVERS) && \
+	  ! grep -rnE 'lint_off|pragma +diagnostic' rtl --include='*.sv' --include='*.svh')
+
+build/lint/columns.log: FORCE | lint-tools
+	@$(call job,$@,awk 'length($$0) > 100 { print FILENAME ":" FNR ": " length($$0) " columns"; \
+	  bad = 1 } END { exit bad }' /dev/null $(SV_FILES))
+
+# --- test -----------------------------------------------------------------------------------
+SIM_FLAGS := --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique -O2 \
+             -j $(VERILATOR_JOBS)
+known_tests = $(shell sed -e 's/\#.*//' $(KNOWN_FAILING) 2>/dev/null)
+
+# Tests that differ only in their run arguments share one build (a model), named after the top,
+# the configuration and a hash of the defines and files: build/test/model/<model>/.
+model_of = $($(1)_TOP).$(or $($(1)_CONFIG),default).$(shell printf '%s' \
+           '$($(1)_DEFINES) $($(1)_FILES)' | md5sum | cut -c1-8)
+$(foreach t,$(TESTS),$(eval $(t)_MODEL := $(call model_of,$(t))))
+$(foreach t,$(TESTS),$(eval MODEL_TEST.$($(t)_MODEL) ?= $(t)))
+$(foreach t,$(TESTS),$(eval build/test/$(t)/result: build/test/model/$($(t)_MODEL)/status))
+
+test: $(TESTS:%=build/test/%/result)
+	@$(call test_summary,$(TESTS))
+
+test-one: $(if $(filter $(T),$(TESTS)),build/test/$(T)/result)
+	@[ -n "$(filter $(T),$(TESTS))" ] || { echo "error: no test '$(T)' registered"; exit 1; }
+	@$(call test_summary,$(T))
+
+test-tools:
+	@$(call need,verilator make g++ timeout md5sum)
+
+# Build of a model: log build.log, verdict status (PASS or FAIL), simulator obj/sim
+build/test/model/%/status: FORCE | test-tools
+	@t=$(MODEL_TEST.$*); d=$(@D); mkdir -p $$d; \
+	if [ -n "$($(MODEL_TEST.$*)_TOP)" ] && verilator $(SIM_FLAGS) --Mdir $$d/obj -o sim \
+	    --top-module $($(MODEL_TEST.$*)_TOP) $(addprefix -D,$($(MODEL_TEST.$*)_DEFINES)) \
+	    $(call gcfg,-G,$($(MODEL_TEST.$*)_CONFIG)) $(call flists,$($(MODEL_TEST.$*)_FILES)) \
+	    > $$d/build.log 2>&1; then echo PASS > $@; else echo FAIL > $@; fi; \
+	echo "build $*: $$(cat $@)"
+
+# Run of a test in build/test/<name>/: log run.log, verdict result (PASS or FAIL: why)
+build/test/%/result: FORCE | test-tools
+	@d=build/test/$*; m=build/test/model/$($*_MODEL); rm -f $$d/result $$d/run.log; \
+	mkdir -p $$d; ln -sfn ../model/$($*_MODEL)/build.log $$d/build.log; \
+	if [ -z "$($*_TOP)" ]; then r="FAIL: $*_TOP is not set"; \
+	elif [ "$$(cat $$m/status)" != PASS ]; then r="FAIL: build, see $$m/build.log"; \
+	else timeout $(TEST_TIMEOUT) $$m/obj/sim +verilator+rand+reset+2 $($*_ARGS) \
+	    > $$d/run.log 2>&1; rc=$$?; \
+	  if grep -q 'TEST FAILED' $$d/run.log; then r="FAIL: $$(grep -m1 'TEST FAILED' $$d/run.log)"; \
+	  elif [ $$rc = 124 ]; then r="FAIL: timeout after $(TEST_TIMEOUT) s"; \
+	  elif [ $$rc != 0 ]; then r="FAIL: exit status $$rc"; \
+	  elif ! grep -qE '^TEST PASSED\s*$$' $$d/run.log; then r="FAIL: no TEST PASSED line"; \
+	  else r=PASS; fi; fi; echo "$$r" > $$d/result; echo "test $*: $$r"
+
+# Summary of tests $(1); the last line is "N passed, M failed". Known-failing tests that fail are
+# listed apart and not counted; one that passes counts as passed and is flagged for removal.
+test_summary = echo "== test summary"; p=0; f=0; k=0; known=" $(known_tests) "; \
+	for t in $(filter-out $(TESTS),$(known_tests)); do \
+	  echo "note: $$t is in $(KNOWN_FAILING) but not registered"; done; \
+	for t in $(1); do r=$$(cat build/test/$$t/result 2>/dev/null || echo "FAIL: no result"); \
+	  if [ "$$r" = PASS ]; then p=$$((p+1)); \
+	    if [[ "$$known" == *" $$t "* ]]; then \
+	      echo "PASS           $$t (listed as known failing: it passes now)"; \
+	    else echo "PASS           $$t"; fi; \
+	  elif [[ "$$known" == *" $$t "* ]]; then k=$$((k+1)); \
+	    echo "KNOWN FAILING  $$t: $${r\#FAIL: }  (logs: build/test/$$t/)"; \
+	  else f=$$((f+1)); echo "FAIL           $$t: $${r\#FAIL: }  (logs: build/test/$$t/)"; fi; done; \
+	echo "$$k known failing (not counted)"; \
+	[ -n "$(strip $(1))" ] || echo "error: no test registered (TESTS is empty)"; \
+	echo "$$p passed, $$f failed"; [ $$f = 0 ] && [ -n "$(strip $(1))" ]
+
+# --- elab -----------------------------------------------------------------------------------
+ELAB_LOGS := $(foreach j,$(call jobs_of,$(ELAB_DESIGN)),build/elab/$(j).log)
+# Lines of a failed elab log shown in the summary: section titles, listed signals, diagnostics
+ELAB_SHOW = ^[0-9]+\. "|^[^ ]+/[^ ]+$$|Warning|ERROR|error:|reported
+
+elab: $(ELAB_LOGS)
+	@[ -n "$(ELAB_DESIGN)" ] || echo "error: no elaboration top registered (ELAB_TOPS is empty)"
+	@$(call report,elab,$(ELAB_LOGS),$(ELAB_SHOW)) && [ -n "$(ELAB_DESIGN)" ]
+
+elab-tools:
+	@$(call need,yosys)
+	@yosys -q -p 'help read_slang' > /dev/null || \
+	  { echo "error: yosys has no read_slang" >&2; exit 1; }
+
+build/elab/%.log: FORCE | elab-tools
+	@$(call job,$@,yosys -p 'read_slang --allow-toplevel-iface-ports \
+	  $(call flists,$($(call top_of,$*)_LINT_FILES)) --top $(call top_of,$*) \
+	  $(call ycfg,$(call cfg_of,$*)); script lint/elab.ys')
+
+clean:
+	rm -rf build/lint build/test build/elab
