@@ -1,0 +1,158 @@
+// gib_req_xbar_chk: protocol checker of gib_req_xbar, bound to every instance.
+//
+// Checks: per bank, an independent credit model (flits received by the bank minus credits it
+//   returned) stays within 0..CFG.bank_queue_depth, a flit is sent only with a credit, and the
+//   crossbar's credit counter agrees with the model; one-hot grants, each a subset of the
+//   requests; port and prefetch flits stay valid and stable until taken; a prefetch is taken only
+//   when no port requests its bank; a port flit taken in cycle k is in its bank's input register
+//   in cycle k+1, unchanged, and every bank flit belongs to that bank.
+// Latency, handshakes: observes only.
+module gib_req_xbar_chk #(
+    parameter gib_pkg::cfg_t CFG = gib_pkg::CFG_DATACENTER_NVME
+) (
+    input logic clk,
+    input logic rst_n,
+    // Port side
+    input logic [CFG.num_ports-1:0] port_valid,
+    input logic [CFG.num_ports-1:0] port_ready,
+    input gib_pkg::line_req_t [CFG.num_ports-1:0] port_flit,
+    input logic [CFG.num_ports-1:0][gib_pkg::BANK_IDX_W-1:0] port_bank,
+    // Prefetch side
+    input logic pf_valid,
+    input logic pf_ready,
+    input gib_pkg::pf_req_t pf_req,
+    input logic [gib_pkg::BANK_IDX_W-1:0] pf_bank,
+    // Arbitration
+    input logic [CFG.num_banks-1:0][CFG.num_ports-1:0] bank_port_req,
+    input logic [CFG.num_banks-1:0][CFG.num_ports-1:0] bank_port_grant,
+    input logic [CFG.num_banks-1:0] bank_send,
+    input logic [CFG.num_banks-1:0][$clog2(CFG.bank_queue_depth+1)-1:0] credit_count,
+    // Bank side
+    input logic [CFG.num_banks-1:0] bank_valid,
+    input gib_pkg::line_req_t [CFG.num_banks-1:0] bank_flit,
+    input logic [CFG.num_banks-1:0] bank_credit
+);
+  import gib_pkg::*;
+
+  localparam int unsigned NP = CFG.num_ports;
+  localparam int unsigned NB = CFG.num_banks;
+  localparam int unsigned DEPTH = CFG.bank_queue_depth;
+  localparam int unsigned OCC_W = $clog2(DEPTH + 1) + 1;
+
+  for (genvar b = 0; b < NB; b++) begin : g_bank
+    localparam logic [BANK_IDX_W-1:0] BANK_ID = BANK_IDX_W'(b);
+    // Occupancy of the bank's input queue as the bank sees it: flits received minus credits.
+    logic [OCC_W-1:0] occ_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        occ_q <= '0;
+      end else begin
+        occ_q <= occ_q + OCC_W'(bank_valid[b]) - OCC_W'(bank_credit[b]);
+      end
+    end
+
+    a_flit_with_credit :
+    assert property (@(posedge clk) disable iff (!rst_n) bank_valid[b] |-> (occ_q < OCC_W'(DEPTH)))
+    else $error("gib_req_xbar_chk: bank %0d flit sent without a credit", b);
+
+    a_credit_with_flit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bank_credit[b] |-> ((occ_q + OCC_W'(bank_valid[b])) != '0))
+    else $error("gib_req_xbar_chk: bank %0d returned a credit for no flit", b);
+
+    a_occ_range :
+    assert property (@(posedge clk) disable iff (!rst_n) occ_q <= OCC_W'(DEPTH))
+    else $error("gib_req_xbar_chk: bank %0d queue occupancy %0d above depth", b, occ_q);
+
+    // The counter has spent a credit for the flit now in the input register as well.
+    a_counter_matches_model :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (OCC_W'(credit_count[b]) + occ_q + OCC_W'(bank_valid[b])) == OCC_W'(DEPTH))
+    else
+      $error(
+          "gib_req_xbar_chk: bank %0d credit counter %0d disagrees with the model",
+          b,
+          credit_count[b]
+      );
+
+    a_grant_onehot :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_port_grant[b]))
+    else $error("gib_req_xbar_chk: bank %0d grant not one-hot", b);
+
+    a_grant_requested :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (bank_port_grant[b] & ~bank_port_req[b]) == '0)
+    else $error("gib_req_xbar_chk: bank %0d grant without a request", b);
+
+    a_register_stage :
+    assert property (@(posedge clk) disable iff (!rst_n) bank_valid[b] == $past(bank_send[b]))
+    else $error("gib_req_xbar_chk: bank %0d valid is not one cycle after the send", b);
+
+    a_flit_bank :
+    assert property (@(posedge clk) disable iff (!rst_n) bank_valid[b] |-> (bank_of(
+        CFG, bank_flit[b].line_addr
+    ) == BANK_ID))
+    else $error("gib_req_xbar_chk: bank %0d received a flit of another bank", b);
+
+    a_pf_only_idle_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (pf_valid && pf_ready && (pf_bank == BANK_ID)) |-> (bank_port_req[b] == '0))
+    else $error("gib_req_xbar_chk: prefetch taken while a port requests bank %0d", b);
+  end
+
+  for (genvar p = 0; p < NP; p++) begin : g_port
+    a_port_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (port_valid[p] && !port_ready[p]) |=> (port_valid[p] && $stable(
+        port_flit[p]
+    )))
+    else $error("gib_req_xbar_chk: port %0d flit dropped or changed before taken", p);
+
+    for (genvar b = 0; b < NB; b++) begin : g_to_bank
+      localparam logic [BANK_IDX_W-1:0] BANK_ID = BANK_IDX_W'(b);
+
+      a_port_to_bank :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (port_valid[p] && port_ready[p] && (port_bank[p] == BANK_ID)) |=>
+          (bank_valid[b] && (bank_flit[b] == $past(
+          port_flit[p]
+      ))))
+      else $error("gib_req_xbar_chk: port %0d flit not in bank %0d's register a cycle later", p, b);
+    end
+  end
+
+  a_pf_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pf_valid && !pf_ready) |=> (pf_valid && $stable(
+      pf_req
+  )))
+  else $error("gib_req_xbar_chk: prefetch request dropped or changed before taken");
+
+  a_port_ready_onehot_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) (port_ready & ~port_valid) == '0)
+  else $error("gib_req_xbar_chk: port ready without a flit");
+
+endmodule
+
+bind gib_req_xbar gib_req_xbar_chk #(
+    .CFG(CFG)
+) u_gib_req_xbar_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .port_valid     (port_valid),
+    .port_ready     (port_ready),
+    .port_flit      (port_flit),
+    .port_bank      (port_bank),
+    .pf_valid       (pf_valid),
+    .pf_ready       (pf_ready),
+    .pf_req         (pf_req_i.flit),
+    .pf_bank        (pf_bank),
+    .bank_port_req  (bank_port_req),
+    .bank_port_grant(bank_port_grant),
+    .bank_send      (bank_send),
+    .credit_count   (credit_count),
+    .bank_valid     (bank_valid_q),
+    .bank_flit      (bank_flit_q),
+    .bank_credit    (bank_credit)
+);

@@ -1,0 +1,203 @@
+// gib_req_xbar: request crossbar, slave ports and prefetcher -> credited bank input queues.
+//
+// Function: a port flit goes to bank gib_pkg::bank_of(CFG, line_addr). Per bank, a weighted
+//   round-robin arbiter (weights cfg.regs.port_weight, 0 acting as 1) picks one requesting port;
+//   the prefetch request is served for its bank only in a cycle no port requests that bank and
+//   two credits or more are held (one entry stays for a demand flit), as a line_req_t with op
+//   OP_PREFETCH (insert level, partition, no_prefetch set; port and slots zero). A credit
+//   counter per bank (CFG.bank_queue_depth credits) lets a flit leave only with a credit; each
+//   credit pulse from the bank returns one.
+// Latency: port flit valid in cycle k, taken in cycle k when granted with a credit ->
+//   bank_req_o valid in cycle k+1 from the bank input register. Arbitration is combinational
+//   from the port's output register. Each bank moves one flit a cycle, independently.
+// Handshakes: port_req_i and pf_req_i valid/ready (ready combinational from valid, flit and
+//   credits); bank_req_o valid with credit return, no ready.
+// Ordering: a port presents one flit at a time and the crossbar takes them in presentation
+//   order, so flits from one port to one bank stay in order. A port whose head flit targets a
+//   bank without credit, or loses arbitration there, waits and blocks its later flits to other
+//   banks. This head-of-line blocking per port is accepted: the port issues its line requests
+//   one a cycle in order anyway, and passing the head would need per-bank queues in every port
+//   and an ordering check between them.
+module gib_req_xbar #(
+    parameter string         CONFIG = "datacenter_nvme",
+    parameter gib_pkg::cfg_t CFG    = gib_pkg::cfg_by_name(CONFIG)
+) (
+    // Clock and reset
+    input logic                clk,
+    input logic                rst_n,
+    // Line requests from the slave ports
+          gib_line_req_if.dst  port_req_i[CFG.num_ports],
+    // Prefetch requests (lowest priority)
+          gib_pf_req_if.dst    pf_req_i,
+    // Credited bank input queues
+          gib_bank_req_if.xbar bank_req_o[CFG.num_banks],
+    // Configuration registers (port weights)
+          gib_cfg_if.unit      cfg
+);
+  import gib_pkg::*;
+
+  localparam int unsigned NP = CFG.num_ports;
+  localparam int unsigned NB = CFG.num_banks;
+  localparam int unsigned NSRC = NP + 1;  // sources of a bank: the ports, then the prefetcher
+  localparam int unsigned PORT_SEL_W = unsigned'((NP > 1) ? $clog2(NP) : 1);
+  localparam int unsigned CREDIT_W = unsigned'($clog2(CFG.bank_queue_depth + 1));
+  localparam int unsigned FLIT_W = $bits(line_req_t);
+
+  if (!cfg_check(CFG)) begin : g_cfg_error
+    $error("gib_req_xbar: illegal configuration");
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Port side: flits, their banks
+  // ---------------------------------------------------------------------------------------
+  logic      [NP-1:0]                 port_valid;
+  logic      [NP-1:0]                 port_ready;
+  line_req_t [NP-1:0]                 port_flit;
+  logic      [NP-1:0][BANK_IDX_W-1:0] port_bank;
+  logic      [NP-1:0][  WEIGHT_W-1:0] weight;
+
+  for (genvar p = 0; p < NP; p++) begin : g_port
+    assign port_valid[p]       = port_req_i[p].valid;
+    assign port_flit[p]        = port_req_i[p].flit;
+    assign port_bank[p]        = bank_of(CFG, port_req_i[p].flit.line_addr);
+    assign port_req_i[p].ready = port_ready[p];
+    assign weight[p]           = cfg.regs.port_weight[p];
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Prefetch request as a line request flit
+  // ---------------------------------------------------------------------------------------
+  logic                       pf_valid;
+  logic                       pf_ready;
+  logic      [BANK_IDX_W-1:0] pf_bank;
+  line_req_t                  pf_flit;
+
+  assign pf_valid       = pf_req_i.valid;
+  assign pf_bank        = bank_of(CFG, pf_req_i.flit.line_addr);
+  assign pf_req_i.ready = pf_ready;
+
+  // A prefetch reads the whole line and allocates; every field not listed is zero.
+  always_comb begin
+    pf_flit             = '0;
+    pf_flit.op          = OP_PREFETCH;
+    pf_flit.line_addr   = pf_req_i.flit.line_addr;
+    pf_flit.partition   = pf_req_i.flit.partition;
+    pf_flit.insert      = pf_req_i.flit.insert;
+    pf_flit.byte_last   = LINE_OFF_W'(LINE_BYTES - 1);
+    pf_flit.read_alloc  = 1'b1;
+    pf_flit.no_prefetch = 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Per bank: requests, weighted round-robin, credits, prefetch fallback, input register
+  // ---------------------------------------------------------------------------------------
+  logic      [  NB-1:0][        NP-1:0] bank_port_req;  // port p's head flit targets bank b
+  logic      [  NB-1:0][        NP-1:0] bank_port_grant;
+  logic      [  NB-1:0]                 bank_port_grant_valid;
+  logic      [  NB-1:0][PORT_SEL_W-1:0] unused_grant_idx;
+  logic      [  NB-1:0]                 bank_credit;  // credit pulses from the banks
+  logic      [  NB-1:0]                 credit_avail;
+  logic      [  NB-1:0][  CREDIT_W-1:0] credit_count;
+  logic      [  NB-1:0]                 pf_take;  // prefetch sent to bank b this cycle
+  logic      [  NB-1:0]                 pf_credit_ok;  // two credits or more held for bank b
+  logic      [  NB-1:0]                 bank_send;  // a flit leaves for bank b (spends a credit)
+  logic      [  NB-1:0][      NSRC-1:0] bank_src_sel;
+  logic      [NSRC-1:0][    FLIT_W-1:0] src_flit;
+  logic      [  NB-1:0][    FLIT_W-1:0] bank_flit_d;
+  logic      [  NB-1:0]                 bank_valid_q;
+  line_req_t [  NB-1:0]                 bank_flit_q;
+
+  for (genvar p = 0; p < NP; p++) begin : g_src_port
+    assign src_flit[p] = port_flit[p];
+  end
+  assign src_flit[NP] = pf_flit;
+
+  for (genvar b = 0; b < NB; b++) begin : g_bank
+    localparam logic [BANK_IDX_W-1:0] BANK_ID = BANK_IDX_W'(b);
+
+    always_comb begin
+      for (int unsigned p = 0; p < NP; p++) begin
+        bank_port_req[b][p] = port_valid[p] && (port_bank[p] == BANK_ID);
+      end
+    end
+
+    // The run of the granted port advances only when its flit actually leaves (credit held).
+    gib_wrr_arbiter #(
+        .N       (NP),
+        .WEIGHT_W(WEIGHT_W)
+    ) u_port_arb (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .req        (bank_port_req[b]),
+        .weight     (weight),
+        .advance    (credit_avail[b]),
+        .grant      (bank_port_grant[b]),
+        .grant_idx  (unused_grant_idx[b]),
+        .grant_valid(bank_port_grant_valid[b])
+    );
+
+    // Prefetch: only when no port's head flit targets this bank, and only with two credits
+    // or more, so one bank queue entry is always left for a demand flit.
+    assign pf_credit_ok[b] = (credit_count[b] >= CREDIT_W'(2));
+    assign pf_take[b] = pf_valid && (pf_bank == BANK_ID) && !(|bank_port_req[b]) && pf_credit_ok[b];
+    assign bank_send[b] = credit_avail[b] && (bank_port_grant_valid[b] || pf_take[b]);
+    assign bank_src_sel[b] = {pf_take[b], bank_port_grant[b] & {NP{credit_avail[b]}}};
+
+    gib_credit_counter #(
+        .MAX_CREDITS(CFG.bank_queue_depth)
+    ) u_credit (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .take (bank_send[b]),
+        .give (bank_credit[b]),
+        .avail(credit_avail[b]),
+        .count(credit_count[b])
+    );
+
+    gib_onehot_mux #(
+        .N    (NSRC),
+        .WIDTH(FLIT_W)
+    ) u_flit_mux (
+        .sel(bank_src_sel[b]),
+        .in (src_flit),
+        .out(bank_flit_d[b])
+    );
+
+    // Bank input register: control with reset, payload with enable only.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        bank_valid_q[b] <= 1'b0;
+      end else begin
+        bank_valid_q[b] <= bank_send[b];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (bank_send[b]) begin
+        bank_flit_q[b] <= line_req_t'(bank_flit_d[b]);
+      end
+    end
+
+    assign bank_credit[b]      = bank_req_o[b].credit;
+    assign bank_req_o[b].valid = bank_valid_q[b];
+    assign bank_req_o[b].flit  = bank_flit_q[b];
+  end
+
+  // A port's flit targets one bank, so at most one bank grants it.
+  always_comb begin
+    port_ready = '0;
+    for (int unsigned b = 0; b < NB; b++) begin
+      port_ready = port_ready | (bank_port_grant[b] & {NP{credit_avail[b]}});
+    end
+  end
+
+  always_comb begin
+    pf_ready = 1'b0;
+    for (int unsigned b = 0; b < NB; b++) begin
+      if (pf_bank == BANK_IDX_W'(b)) begin
+        pf_ready = !(|bank_port_req[b]) && pf_credit_ok[b];
+      end
+    end
+  end
+
+endmodule
