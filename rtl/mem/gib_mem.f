@@ -1,0 +1,4 @@
+rtl/mem/gib_mem_err_q.sv
+rtl/mem/gib_mem_rd.sv
+rtl/mem/gib_mem_wr.sv
+rtl/mem/gib_mem_if.sv
