@@ -1,0 +1,236 @@
+// gib_port_ar: AR acceptance, decode and the read splitter of one slave port.
+//
+// Function: decodes an AR (unsupported cases, exclusive, AxUSER, AxCACHE), claims the read
+//   ordering table entry of its ID and queues it (two-entry FIFO). The splitter walks the burst
+//   at the FIFO head line by line and offers one line candidate a cycle: a read line request,
+//   or for an unsupported burst one slot answered SLVERR with no request.
+// Latency: AR handshake in cycle 0, candidate valid in cycle 1 from the FIFO head registers, so
+//   the port's request register holds the first line request in cycle 2.
+// Handshakes: ARREADY is low while pwr hold is high, the FIFO is full or the ordering table
+//   refuses the ID. cand_take: the candidate was granted (slot allocated, request loaded).
+module gib_port_ar #(
+    parameter string         CONFIG     = "datacenter_nvme",
+    parameter gib_pkg::cfg_t CFG        = gib_pkg::cfg_by_name(CONFIG),
+    parameter int unsigned   PORT_INDEX = 0
+) (
+    // Clock and reset
+    input  logic                                                clk,
+    input  logic                                                rst_n,
+    // AXI read address channel
+    input  logic                                                s_arvalid,
+    output logic                                                s_arready,
+    input  logic                     [      gib_pkg::SID_W-1:0] s_arid,
+    input  logic                     [     gib_pkg::ADDR_W-1:0] s_araddr,
+    input  logic                     [  gib_pkg::AXI_LEN_W-1:0] s_arlen,
+    input  logic                     [ gib_pkg::AXI_SIZE_W-1:0] s_arsize,
+    input  logic                     [gib_pkg::AXI_BURST_W-1:0] s_arburst,
+    input  logic                                                s_arlock,
+    input  logic                     [gib_pkg::AXI_CACHE_W-1:0] s_arcache,
+    input  logic                     [     gib_pkg::USER_W-1:0] s_aruser,
+    // Acceptance hold (power and quiesce controller)
+    input  logic                                                hold,
+    // Read ordering table claim
+    output logic                     [      gib_pkg::SID_W-1:0] claim_id,
+    input  logic                                                claim_ok,
+    input  logic                     [ gib_port_pkg::ENT_W-1:0] claim_ent,
+    output logic                                                claim_fire,
+    // Line candidate toward the port's request arbiter
+    output logic                                                cand_valid,
+    output logic                                                cand_noflit,
+    output gib_pkg::line_req_t                                  cand_flit,
+    output gib_port_pkg::slot_meta_t                            cand_meta,
+    output logic                     [ gib_port_pkg::ENT_W-1:0] cand_ent,
+    input  logic                                                cand_take,
+    // Status
+    output logic                                                busy,
+    output logic                     [  gib_pkg::MAX_BANKS-1:0] wake
+);
+
+  import gib_pkg::*;
+  import gib_port_pkg::*;
+
+  localparam int unsigned NB_W = $clog2(CFG.port_data_w / 8);  // log2 bytes per beat
+
+  generate
+    if (!cfg_check(CFG)) begin : g_cfg_bad
+      $error("gib_port_ar: illegal configuration");
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------------------
+  // Decode (combinational from the AR inputs)
+  // ---------------------------------------------------------------------------------------
+  rd_desc_t               dec;
+  logic     [       15:0] total_bytes;
+  logic     [LINES_W-1:0] lines;
+  geom_t                  geom;
+  logic                   burst_err;
+  logic                   excl_ok;
+
+  gib_port_burst_dec #(
+      .NB_W(NB_W)
+  ) u_dec (
+      .addr       (s_araddr[11:0]),
+      .len        (s_arlen),
+      .size       (s_arsize),
+      .burst      (s_arburst),
+      .total_bytes(total_bytes),
+      .lines      (lines),
+      .geom       (geom),
+      .err        (burst_err),
+      .excl_ok    (excl_ok)
+  );
+
+  always_comb begin
+    dec = '0;
+    dec.addr = s_araddr;
+    dec.len = s_arlen;
+    dec.geom = geom;
+    dec.id = s_arid;
+    dec.ent = claim_ent;
+    dec.err = burst_err;
+    // An exclusive read that cannot succeed (wider than one line, or outside the AXI exclusive
+    // rules) becomes a plain read answering OKAY.
+    dec.excl = s_arlock && excl_ok;
+    dec.pc = CFG.pc_port_mask[PORT_INDEX] ? s_aruser[USER_PC_LSB+:PC_W] :
+        pc_context(PORT_IDX_W'(PORT_INDEX), s_arid);
+    dec.partition = fold_partition(CFG, s_aruser[USER_PART_LSB+:PART_FIELD_W]);
+    dec.no_prefetch = s_aruser[USER_NOPF_BIT];
+    // AMBA AXI and ACE Protocol Specification, section A4.4 "Memory types", table A4-5: for
+    // reads ARCACHE[2] is the Allocate (read-allocate) bit and ARCACHE[3] is Other Allocate.
+    dec.read_alloc = s_arcache[2];
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Acceptance and the AR FIFO
+  // ---------------------------------------------------------------------------------------
+  logic                     fifo_in_ready;
+  logic                     fifo_out_valid;
+  logic                     fifo_pop;
+  rd_desc_t                 head;
+  logic     [$clog2(3)-1:0] fifo_count;
+  logic                     fifo_full;
+  logic                     fifo_empty;
+
+  assign claim_id   = s_arid;
+  assign s_arready  = !hold && fifo_in_ready && claim_ok;
+  assign claim_fire = s_arvalid && s_arready;
+
+  gib_fifo #(
+      .WIDTH       ($bits(rd_desc_t)),
+      .DEPTH       (2),
+      .FALL_THROUGH(1'b0)
+  ) u_ar_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (claim_fire),
+      .in_ready (fifo_in_ready),
+      .in_data  (dec),
+      .out_valid(fifo_out_valid),
+      .out_ready(fifo_pop),
+      .out_data (head),
+      .count    (fifo_count),
+      .full     (fifo_full),
+      .empty    (fifo_empty)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Read splitter: one line of the head burst a cycle
+  // ---------------------------------------------------------------------------------------
+  logic                  started_q;
+  logic [PAGE_OFF_W-1:0] off_q;
+  logic [   BEATS_W-1:0] left_q;
+  logic [PAGE_OFF_W-1:0] cur_off;
+  logic [   BEATS_W-1:0] cur_left;
+  logic [   BEATS_W-1:0] nbeats;
+  logic [LINE_OFF_W-1:0] byte_first;
+  logic [LINE_OFF_W-1:0] byte_last;
+  logic [LINE_OFF_W-1:0] start_off;
+  logic [LINE_OFF_W-1:0] inline_mask;
+  logic                  last_line;
+  logic [PAGE_OFF_W-1:0] next_off;
+
+  assign cur_off  = started_q ? off_q : head.addr[PAGE_OFF_W-1:0];
+  assign cur_left = started_q ? left_q : BEATS_W'(head.len) + BEATS_W'(1'b1);
+
+  gib_port_line_calc u_calc (
+      .off12      (cur_off),
+      .beats_left (cur_left),
+      .geom       (head.geom),
+      .nbeats     (nbeats),
+      .byte_first (byte_first),
+      .byte_last  (byte_last),
+      .start_off  (start_off),
+      .inline_mask(inline_mask),
+      .last_line  (last_line),
+      .next_off12 (next_off)
+  );
+
+  always_comb begin
+    cand_meta             = '0;
+    cand_meta.start_off   = start_off;
+    cand_meta.size        = head.geom.size;
+    cand_meta.fixed       = head.geom.fixed;
+    cand_meta.inline_mask = inline_mask;
+    cand_meta.nbeats_m1   = 8'(nbeats - BEATS_W'(1'b1));
+    cand_meta.last        = last_line;
+    if (head.err) begin
+      // One slot carries every beat of an unsupported burst, answered SLVERR.
+      cand_meta.fixed     = 1'b1;
+      cand_meta.nbeats_m1 = head.len;
+      cand_meta.last      = 1'b1;
+      cand_meta.err       = 1'b1;
+    end
+  end
+
+  always_comb begin
+    cand_flit             = '0;
+    cand_flit.op          = head.excl ? OP_EXCL_READ : OP_READ;
+    cand_flit.line_addr   = {head.addr[ADDR_W-1:PAGE_OFF_W], cur_off[PAGE_OFF_W-1:LINE_OFF_W]};
+    cand_flit.port        = PORT_IDX_W'(PORT_INDEX);
+    cand_flit.axi_id      = head.id;
+    cand_flit.byte_first  = byte_first;
+    cand_flit.byte_last   = byte_last;
+    cand_flit.size        = head.geom.size;
+    cand_flit.pc          = head.pc;
+    cand_flit.partition   = head.partition;
+    cand_flit.no_prefetch = head.no_prefetch;
+    cand_flit.read_alloc  = head.read_alloc;
+    cand_flit.insert      = INSERT_MRU;
+  end
+
+  assign cand_valid  = fifo_out_valid;
+  assign cand_noflit = head.err;
+  assign cand_ent    = head.ent;
+  assign fifo_pop    = cand_take && (last_line || head.err);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      started_q <= 1'b0;
+    end else if (cand_take) begin
+      started_q <= !fifo_pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cand_take) begin
+      off_q  <= next_off;
+      left_q <= cur_left - nbeats;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Status: early wake for the AR being handshaken and the line waiting here
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    wake = '0;
+    if (claim_fire) wake[bank_of(CFG, s_araddr[ADDR_W-1:LINE_OFF_W])] = 1'b1;
+    if (cand_valid && !cand_noflit) wake[bank_of(CFG, cand_flit.line_addr)] = 1'b1;
+  end
+
+  assign busy = !fifo_empty;
+
+  logic unused_signals;
+  assign unused_signals = ^{s_arcache[3], s_arcache[1:0], total_bytes, lines, fifo_count, fifo_full};
+
+endmodule

@@ -1,0 +1,242 @@
+// gib_port_aw: AW acceptance and decode of one slave port (writes, exclusives, atomics).
+//
+// Function: decodes an AW (unsupported cases, exclusive, AXI5 AWATOP legality, AxUSER), claims a
+//   write transaction and the write ordering table entry of its ID (and, for an atomic with read
+//   data, a read ordering table entry under the same ID) and queues it (two-entry FIFO) for the
+//   W collector. Cases answered without a line request (W beats still consumed): unsupported
+//   bursts and illegal atomics (SLVERR on B, and on R for those with read data), and an
+//   exclusive write wider than one line (OKAY, not performed).
+// Latency: AW handshake in cycle 0, FIFO head valid in cycle 1.
+// Handshakes: AWREADY is low while pwr hold is high, the FIFO is full, no write transaction is
+//   free or an ordering table refuses the ID.
+module gib_port_aw #(
+    parameter string         CONFIG     = "datacenter_nvme",
+    parameter gib_pkg::cfg_t CFG        = gib_pkg::cfg_by_name(CONFIG),
+    parameter int unsigned   PORT_INDEX = 0
+) (
+    // Clock and reset
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    // AXI write address channel
+    input  logic                                              s_awvalid,
+    output logic                                              s_awready,
+    input  logic                   [      gib_pkg::SID_W-1:0] s_awid,
+    input  logic                   [     gib_pkg::ADDR_W-1:0] s_awaddr,
+    input  logic                   [  gib_pkg::AXI_LEN_W-1:0] s_awlen,
+    input  logic                   [ gib_pkg::AXI_SIZE_W-1:0] s_awsize,
+    input  logic                   [gib_pkg::AXI_BURST_W-1:0] s_awburst,
+    input  logic                                              s_awlock,
+    input  logic                   [     gib_pkg::USER_W-1:0] s_awuser,
+    input  logic                   [ gib_pkg::AXI_ATOP_W-1:0] s_awatop,
+    // Acceptance hold (power and quiesce controller)
+    input  logic                                              hold,
+    // Write transaction and write ordering table claim
+    output logic                                              wclaim_atomic,
+    input  logic                                              wclaim_ok,
+    input  logic                   [    gib_pkg::WSLOT_W-1:0] wclaim_wt,
+    output logic                                              wclaim_fire,
+    output gib_pkg::axi_resp_e                                wclaim_resp,
+    // Read ordering table claim (atomic with read data)
+    output logic                                              rclaim_valid,
+    input  logic                                              rclaim_ok,
+    input  logic                   [ gib_port_pkg::ENT_W-1:0] rclaim_ent,
+    output logic                                              rclaim_fire,
+    // Accepted bursts toward the W collector
+    output logic                                              desc_valid,
+    output gib_port_pkg::wr_desc_t                            desc,
+    input  logic                                              desc_pop,
+    // Status
+    output logic                                              busy,
+    output logic                   [  gib_pkg::MAX_BANKS-1:0] wake
+);
+
+  import gib_pkg::*;
+  import gib_port_pkg::*;
+
+  localparam int unsigned NB_W = $clog2(CFG.port_data_w / 8);
+
+  generate
+    if (!cfg_check(CFG)) begin : g_cfg_bad
+      $error("gib_port_aw: illegal configuration");
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------------------
+  // Burst decode
+  // ---------------------------------------------------------------------------------------
+  logic  [       15:0] total_bytes;
+  logic  [LINES_W-1:0] lines;
+  geom_t               geom;
+  logic                burst_err;
+  logic                excl_ok;
+
+  gib_port_burst_dec #(
+      .NB_W(NB_W)
+  ) u_dec (
+      .addr       (s_awaddr[11:0]),
+      .len        (s_awlen),
+      .size       (s_awsize),
+      .burst      (s_awburst),
+      .total_bytes(total_bytes),
+      .lines      (lines),
+      .geom       (geom),
+      .err        (burst_err),
+      .excl_ok    (excl_ok)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Atomic decode. AMBA AXI and ACE Protocol Specification (AXI5), section E2.1 "Atomic
+  // transactions", E2.1.3 "Atomic transaction attributes": AtomicStore, AtomicLoad and
+  // AtomicSwap carry 1, 2, 4 or 8 bytes in one INCR transfer aligned to the data size.
+  // AtomicCompare carries 2, 4, 8, 16 or 32 bytes (compare and swap values) aligned to half that
+  // size (one value): INCR when AWADDR is in the lower half (aligned to the total size), WRAP
+  // when it is in the upper half, where a one-beat WRAP and an AWADDR unaligned to AWSIZE are
+  // allowed; more than one transfer needs AWSIZE = the bus width. Its inbound data is half the
+  // outbound size. AWLOCK must be low. E2.1.4: an atomic's ID is not shared with any other
+  // transaction in flight; the port enforces it by making either wait (see the claims).
+  // ---------------------------------------------------------------------------------------
+  logic                  is_atomic;
+  logic                  is_store;
+  logic                  is_load;
+  logic                  is_swap;
+  logic                  is_cmp;
+  logic                  has_rdata;
+  logic                  atom_ok;
+  logic [           5:0] tb6;  // total bytes (at most 32 when legal)
+  logic [           5:0] vb6;  // bytes of one value
+  logic [AXI_SIZE_W-1:0] atom_size;
+  logic [           1:0] len_log2;
+  logic                  len_ok;
+  logic [           8:0] rbeats;
+  logic [LINE_OFF_W-1:0] aoff;
+
+  assign aoff      = s_awaddr[LINE_OFF_W-1:0];
+  assign is_atomic = (s_awatop != '0);
+  assign is_store  = (s_awatop[5:4] == ATOP_TYPE_STORE);
+  assign is_load   = (s_awatop[5:4] == ATOP_TYPE_LOAD);
+  assign is_swap   = (s_awatop == ATOP_SWAP);
+  assign is_cmp    = (s_awatop == ATOP_COMPARE);
+  assign has_rdata = is_load || is_swap || is_cmp;
+  assign tb6       = 6'(total_bytes);
+  assign vb6       = is_cmp ? (tb6 >> 1) : tb6;
+
+  always_comb begin
+    len_ok   = 1'b1;
+    len_log2 = 2'd0;
+    case (s_awlen)
+      8'd0:    len_log2 = 2'd0;
+      8'd1:    len_log2 = 2'd1;
+      8'd3:    len_log2 = 2'd2;
+      default: len_ok = 1'b0;
+    endcase
+  end
+
+  assign atom_size = s_awsize + AXI_SIZE_W'(len_log2);
+
+  always_comb begin
+    atom_ok = !s_awlock && len_ok && (s_awsize <= AXI_SIZE_W'(NB_W));
+    if (is_store || is_load || is_swap) begin
+      atom_ok = atom_ok && !burst_err && (s_awburst == BURST_INCR) && (s_awlen == 8'd0) &&
+          (s_awsize <= 3'd3) && ((aoff & (tb6 - 6'd1)) == 6'd0);
+    end else if (is_cmp) begin
+      // The general WRAP rules (length, alignment) do not apply, so burst_err is not used.
+      atom_ok = atom_ok && (total_bytes >= 16'd2) && (total_bytes <= 16'd32) &&
+          ((aoff & (vb6 - 6'd1)) == 6'd0) &&
+          ((s_awlen == 8'd0) || (s_awsize == AXI_SIZE_W'(NB_W))) &&
+          (s_awburst == AXI_BURST_W'(((aoff & (tb6 - 6'd1)) == 6'd0) ? BURST_INCR : BURST_WRAP));
+    end else begin
+      atom_ok = 1'b0;  // reserved AWATOP encoding
+    end
+  end
+
+  // R beats of an atomic with read data: one, or half the W beats of a multi-beat compare
+  assign rbeats = (is_cmp && s_awlen != 8'd0) ? ((9'(s_awlen) + 9'd1) >> 1) : (9'(s_awlen) + 9'd1);
+
+  // ---------------------------------------------------------------------------------------
+  // Descriptor
+  // ---------------------------------------------------------------------------------------
+  wr_desc_t dec;
+  logic     excl_fail;
+  logic     drop;
+
+  // An exclusive write that cannot succeed (wider than one line, or outside the AXI exclusive
+  // rules) is not performed and answers OKAY.
+  assign excl_fail = !is_atomic && s_awlock && !burst_err && !excl_ok;
+  assign drop      = is_atomic ? !atom_ok : (burst_err || excl_fail);
+
+  always_comb begin
+    dec = '0;
+    dec.addr = s_awaddr;
+    dec.len = s_awlen;
+    dec.geom = geom;
+    dec.id = s_awid;
+    dec.wt = wclaim_wt;
+    dec.op = is_atomic ? OP_ATOMIC : (s_awlock ? OP_EXCL_WRITE : OP_WRITE);
+    dec.drop = drop;
+    dec.atop = s_awatop;
+    dec.atom_size = atom_size;
+    dec.atom_first = aoff;
+    dec.atom_last = aoff + vb6 - 6'd1;
+    dec.rdata = is_atomic && has_rdata;
+    dec.rd_ent = rclaim_ent;
+    dec.pc = CFG.pc_port_mask[PORT_INDEX] ? s_awuser[USER_PC_LSB+:PC_W] :
+        pc_context(PORT_IDX_W'(PORT_INDEX), s_awid);
+    dec.partition = fold_partition(CFG, s_awuser[USER_PART_LSB+:PART_FIELD_W]);
+    dec.no_prefetch = s_awuser[USER_NOPF_BIT];
+    // R beats of an atomic: bus-wide lanes from AWADDR, wrapping inside the inbound value
+    dec.rmeta.start_off = aoff & ~LINE_OFF_W'((7'd1 << NB_W) - 7'd1);
+    dec.rmeta.size = AXI_SIZE_W'(NB_W);
+    dec.rmeta.fixed = 1'b0;
+    dec.rmeta.inline_mask = LINE_OFF_W'((rbeats << NB_W) - 9'd1);
+    dec.rmeta.nbeats_m1 = 8'(rbeats - 9'd1);
+    dec.rmeta.last = 1'b1;
+    dec.rmeta.err = drop;
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Acceptance and the AW FIFO
+  // ---------------------------------------------------------------------------------------
+  logic       fifo_in_ready;
+  logic       fifo_empty;
+  logic       fifo_full;
+  logic [1:0] fifo_count;
+  logic       base_ok;
+
+  assign base_ok = s_awvalid && !hold && fifo_in_ready && wclaim_ok;
+  assign wclaim_atomic = is_atomic;
+  assign wclaim_resp   = (is_atomic ? !atom_ok : burst_err) ? RESP_SLVERR :
+      (excl_fail ? RESP_OKAY : (s_awlock && !is_atomic ? RESP_EXOKAY : RESP_OKAY));
+  assign rclaim_valid = base_ok && dec.rdata;
+  assign s_awready = !hold && fifo_in_ready && wclaim_ok && (!dec.rdata || rclaim_ok);
+  assign wclaim_fire = s_awvalid && s_awready;
+  assign rclaim_fire = wclaim_fire && dec.rdata;
+
+  gib_fifo #(
+      .WIDTH       ($bits(wr_desc_t)),
+      .DEPTH       (2),
+      .FALL_THROUGH(1'b0)
+  ) u_aw_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (wclaim_fire),
+      .in_ready (fifo_in_ready),
+      .in_data  (dec),
+      .out_valid(desc_valid),
+      .out_ready(desc_pop),
+      .out_data (desc),
+      .count    (fifo_count),
+      .full     (fifo_full),
+      .empty    (fifo_empty)
+  );
+
+  always_comb begin
+    wake = '0;
+    if (wclaim_fire) wake[bank_of(CFG, s_awaddr[ADDR_W-1:LINE_OFF_W])] = 1'b1;
+  end
+
+  assign busy = !fifo_empty;
+
+  logic unused_signals;
+  assign unused_signals = ^{lines, fifo_count, fifo_full};
+
+endmodule

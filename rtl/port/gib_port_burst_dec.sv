@@ -1,0 +1,76 @@
+// gib_port_burst_dec: decode of an AXI burst's address fields (AR and AW stages).
+//
+// Function: total bytes, the number of 64-byte lines touched, the WRAP container mask and the
+//   unsupported cases answered SLVERR without touching the cache: a reserved burst type, a beat
+//   wider than the bus, a WRAP length other than 2, 4, 8 or 16 beats or an unaligned WRAP start
+//   (both required by the AMBA AXI specification), and an INCR burst crossing a 4 KiB page.
+// Latency: combinational (a 16-bit add and a 7-bit subtract).
+// Handshakes: none.
+module gib_port_burst_dec #(
+    parameter int unsigned NB_W = 4  // log2 of the bus width in bytes
+) (
+    // Burst fields
+    input logic [11:0] addr,  // page offset
+    input logic [gib_pkg::AXI_LEN_W-1:0] len,
+    input logic [gib_pkg::AXI_SIZE_W-1:0] size,
+    input logic [gib_pkg::AXI_BURST_W-1:0] burst,
+    // Decode
+    output logic [15:0] total_bytes,
+    output logic [gib_port_pkg::LINES_W-1:0] lines,
+    output gib_port_pkg::geom_t geom,
+    output logic err,
+    output logic excl_ok  // an exclusive access can succeed
+);
+
+  import gib_pkg::*;
+  import gib_port_pkg::*;
+
+  logic [11:0] size_mask12;
+  logic [11:0] al12;
+  logic [15:0] end_excl;  // page offset one past the last byte (INCR)
+  logic [ 5:0] last_line;  // line of the last byte (INCR)
+  logic        burst_err;
+  logic        size_err;
+  logic        wrap_err;
+  logic        cross_err;
+
+  assign total_bytes = ({8'd0, len} + 16'd1) << size;
+  assign size_mask12 = 12'((13'd1 << size) - 13'd1);
+  assign al12 = addr[11:0] & ~size_mask12;
+  assign end_excl = {4'd0, al12} + total_bytes;
+  assign last_line = 6'((end_excl - 16'd1) >> LINE_OFF_W);
+
+  assign burst_err = (burst == BURST_RSVD);
+  assign size_err = (size > AXI_SIZE_W'(NB_W));
+  assign wrap_err  = (burst == BURST_WRAP) &&
+      (!(len == 8'd1 || len == 8'd3 || len == 8'd7 || len == 8'd15) ||
+       ((addr[11:0] & size_mask12) != 12'd0));
+  assign cross_err = (burst == BURST_INCR) && (end_excl > 16'd4096);
+  assign err = burst_err || size_err || wrap_err || cross_err;
+
+  always_comb begin
+    lines = LINES_W'(1'b1);
+    if (burst == BURST_INCR) begin
+      lines = LINES_W'(last_line) - LINES_W'(addr[11:6]) + LINES_W'(1'b1);
+    end else if (burst == BURST_WRAP && total_bytes > 16'(LINE_BYTES)) begin
+      // A start inside a line visits that line twice (first and last line request).
+      lines = LINES_W'(total_bytes >> LINE_OFF_W) + LINES_W'(addr[LINE_OFF_W-1:0] != '0);
+    end
+  end
+
+  // AMBA AXI specification, exclusive access restrictions: a power-of-two number of beats, at
+  // most 16, and an address aligned to the total size (at most 128 bytes). The cache further
+  // needs one line request: the access stays in one line and a FIXED burst has one beat.
+  assign excl_ok = !err && (lines == LINES_W'(1'b1)) && (len < 8'd16) &&
+      ((len & (len + 8'd1)) == 8'd0) && (({4'd0, addr} & (total_bytes - 16'd1)) == 16'd0) &&
+      !((burst == BURST_FIXED) && (len != 8'd0));
+
+  always_comb begin
+    geom           = '0;
+    geom.size      = size;
+    geom.fixed     = (burst == BURST_FIXED);
+    geom.wrap      = (burst == BURST_WRAP);
+    geom.wrap_mask = (burst == BURST_WRAP) ? WRAP_MASK_W'(total_bytes - 16'd1) : '0;
+  end
+
+endmodule

@@ -1,0 +1,95 @@
+// gib_port_pkg: definitions shared by the submodules of the slave port (gib_port_*).
+//
+// Function: burst geometry, read slot metadata and the descriptors that pass from the AR and AW
+//   acceptance stages to the line splitters. Widths are fixed at the widest configuration
+//   (ids_tracked <= 64, rslots <= 64, wslots <= 32); unused high bits are tied to zero.
+// Latency, handshakes: none (definitions only).
+package gib_port_pkg;
+
+  localparam int unsigned PAGE_OFF_W = 12;  // byte offset within a 4 KiB page
+  localparam int unsigned BEATS_W = 9;  // beat count 1..256
+  localparam int unsigned LINES_W = 7;  // lines of one burst 0..64 (a burst stays in a page)
+  localparam int unsigned WRAP_MASK_W = 8;  // WRAP container bytes - 1 (at most 256 bytes)
+  localparam int unsigned MAX_IDS = 64;  // ordering table entries per channel
+  localparam int unsigned ENT_W = 6;  // ordering table entry index
+  localparam int unsigned GRAN_N = 4;  // 128-bit response granules per line
+
+  // Geometry of a burst, enough to step from beat to beat and from line to line.
+  typedef struct packed {
+    logic [gib_pkg::AXI_SIZE_W-1:0] size;       // AxSIZE
+    logic                           fixed;      // FIXED: every beat at the same address
+    logic                           wrap;       // WRAP burst
+    logic [WRAP_MASK_W-1:0]         wrap_mask;  // WRAP: container bytes - 1
+  } geom_t;
+
+  // How the R beats of one read slot leave it: the first beat's offset in the line, the step
+  // between beats (1 << size, zero for FIXED) and the offset bits that advance (63 for INCR and
+  // for WRAP containers of a line or more; container - 1 for a WRAP container inside a line).
+  typedef struct packed {
+    logic [gib_pkg::LINE_OFF_W-1:0] start_off;
+    logic [gib_pkg::AXI_SIZE_W-1:0] size;
+    logic                           fixed;
+    logic [gib_pkg::LINE_OFF_W-1:0] inline_mask;
+    logic [7:0]                     nbeats_m1;    // beats of the slot minus one
+    logic                           last;         // last slot of the burst: RLAST on its end
+    logic                           err;          // no request: every beat answers SLVERR
+  } slot_meta_t;
+
+  // Accepted read burst, from the AR stage to the read splitter.
+  typedef struct packed {
+    logic [gib_pkg::ADDR_W-1:0]     addr;
+    logic [gib_pkg::AXI_LEN_W-1:0]  len;
+    geom_t                          geom;
+    logic [gib_pkg::SID_W-1:0]      id;
+    logic [ENT_W-1:0]               ent;          // read ordering table entry
+    logic                           excl;         // single-line exclusive: OP_EXCL_READ
+    logic                           err;          // unsupported: SLVERR, no line request
+    logic [gib_pkg::PC_W-1:0]       pc;
+    logic [gib_pkg::PART_IDX_W-1:0] partition;
+    logic                           no_prefetch;
+    logic                           read_alloc;
+  } rd_desc_t;
+
+  // Accepted write burst or atomic, from the AW stage to the W collector.
+  typedef struct packed {
+    logic [gib_pkg::ADDR_W-1:0]     addr;
+    logic [gib_pkg::AXI_LEN_W-1:0]  len;
+    geom_t                          geom;
+    logic [gib_pkg::SID_W-1:0]      id;
+    logic [gib_pkg::WSLOT_W-1:0]    wt;           // write transaction entry (B tracking)
+    gib_pkg::op_e                   op;           // OP_WRITE, OP_EXCL_WRITE or OP_ATOMIC
+    logic                           drop;         // no line request; W beats consumed
+    logic [gib_pkg::AXI_ATOP_W-1:0] atop;
+    logic [gib_pkg::AXI_SIZE_W-1:0] atom_size;    // log2 of the outbound atomic data size
+    logic [gib_pkg::LINE_OFF_W-1:0] atom_first;   // atomic operand bytes in the line
+    logic [gib_pkg::LINE_OFF_W-1:0] atom_last;
+    logic                           rdata;        // atomic with read data (load, swap, compare)
+    logic [ENT_W-1:0]               rd_ent;       // read ordering table entry of that atomic
+    slot_meta_t                     rmeta;        // R beats of that atomic
+    logic [gib_pkg::PC_W-1:0]       pc;
+    logic [gib_pkg::PART_IDX_W-1:0] partition;
+    logic                           no_prefetch;
+  } wr_desc_t;
+
+  // Worst of two write responses: DECERR over SLVERR over OKAY; EXOKAY survives only when
+  // both are EXOKAY (an exclusive write has one line, so its response is the bank's).
+  function automatic gib_pkg::axi_resp_e worst_resp(gib_pkg::axi_resp_e a, gib_pkg::axi_resp_e b);
+    if (a == gib_pkg::RESP_DECERR || b == gib_pkg::RESP_DECERR) return gib_pkg::RESP_DECERR;
+    if (a == gib_pkg::RESP_SLVERR || b == gib_pkg::RESP_SLVERR) return gib_pkg::RESP_SLVERR;
+    if (a == gib_pkg::RESP_EXOKAY && b == gib_pkg::RESP_EXOKAY) return gib_pkg::RESP_EXOKAY;
+    return gib_pkg::RESP_OKAY;
+  endfunction
+
+  // Offset of the next beat within a line: the bits under inline_mask advance by the step and
+  // wrap, the others hold.
+  function automatic logic [gib_pkg::LINE_OFF_W-1:0] next_beat_off(
+      logic [gib_pkg::LINE_OFF_W-1:0] off, logic [gib_pkg::AXI_SIZE_W-1:0] size, logic fixed,
+      logic [gib_pkg::LINE_OFF_W-1:0] inline_mask);
+    logic [gib_pkg::LINE_OFF_W-1:0] step;
+    logic [gib_pkg::LINE_OFF_W-1:0] sum;
+    step = fixed ? '0 : gib_pkg::LINE_OFF_W'(7'd1 << size);
+    sum  = off + step;
+    return (off & ~inline_mask) | (sum & inline_mask);
+  endfunction
+
+endpackage

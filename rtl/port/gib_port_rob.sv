@@ -1,0 +1,470 @@
+// gib_port_rob: read ordering table, read reorder buffer and the R channel of one slave port.
+//
+// Function: the ordering table (CFG.ids_tracked entries, associative over the IDs in flight)
+//   counts each ID's outstanding bursts and links its read slots in allocation order (head,
+//   tail, next pointers in flops). Slots (CFG.rslots_per_port lines, data in flops) are filled
+//   out of order by the two halves of each return; the R scheduler drains one beat a cycle from
+//   the head slot of one ID, keeps that ID until RLAST (no interleaving inside a burst), then
+//   picks the next ready ID round robin, so bursts follow each other without a bubble.
+// Latency: a return in cycle k whose half holds the next beat goes straight (bypass) into the
+//   two-entry R output FIFO, so s_rvalid is high in cycle k+1.
+// Handshakes: rd_ret_i.ready is high at all times (the slot was allocated before the request
+//   left). A slot is freed once drained and both halves have arrived, so a late half never
+//   lands in a reused slot.
+// Storage: slot data in flops (a packed vector, no inferred memory): the beat after a bypass must
+//   leave in the next cycle, which a 1R1W RAM's registered read cannot give without a two-beat
+//   lookahead. Main configuration: 32 x 512 bits = 16 kbit per port.
+module gib_port_rob #(
+    parameter  string         CONFIG = "datacenter_nvme",
+    parameter  gib_pkg::cfg_t CFG    = gib_pkg::cfg_by_name(CONFIG),
+    localparam int unsigned   DW     = CFG.port_data_w,
+    localparam int unsigned   SLOT_W = (CFG.rslots_per_port > 1) ? $clog2(CFG.rslots_per_port) : 1
+) (
+    // Clock and reset
+    input logic clk,
+    input logic rst_n,
+    // Ordering table claim from the AR stage
+    input logic [gib_pkg::SID_W-1:0] ar_claim_id,
+    output logic ar_claim_ok,
+    output logic [gib_port_pkg::ENT_W-1:0] ar_claim_ent,
+    input logic ar_claim_fire,
+    // Ordering table claim from the AW stage (atomic with read data; has priority)
+    input logic at_claim_valid,
+    input logic [gib_pkg::SID_W-1:0] at_claim_id,
+    output logic at_claim_ok,
+    output logic [gib_port_pkg::ENT_W-1:0] at_claim_ent,
+    input logic at_claim_fire,
+    // Slot allocation (one a cycle, from the port's request arbiter)
+    output logic slot_avail,
+    output logic [SLOT_W-1:0] slot_free,
+    output logic slot_avail2,  // at least two free slots
+    input logic alloc_fire,
+    input logic [gib_port_pkg::ENT_W-1:0] alloc_ent,
+    input gib_port_pkg::slot_meta_t alloc_meta,
+    // Read returns from the response crossbar
+    gib_rd_ret_if.dst rd_ret_i,
+    // AXI read data channel
+    output logic s_rvalid,
+    input logic s_rready,
+    output logic [gib_pkg::SID_W-1:0] s_rid,
+    output logic [DW-1:0] s_rdata,
+    output logic [gib_pkg::AXI_RESP_W-1:0] s_rresp,
+    output logic s_rlast,
+    // Status
+    output logic busy
+);
+
+  import gib_pkg::*;
+  import gib_port_pkg::*;
+
+  localparam int unsigned RS = CFG.rslots_per_port;
+  localparam int unsigned IDT = CFG.ids_tracked;
+  localparam int unsigned IDX_W = (IDT > 1) ? $clog2(IDT) : 1;
+  localparam int unsigned CNT_W = $clog2(RS + 8) + 1;  // bursts of one ID: slots + queued
+  localparam int unsigned NB_W = $clog2(DW / 8);
+  localparam int unsigned LANES_HALF = HALF_BITS / DW;
+  localparam int unsigned LH_W = (LANES_HALF > 1) ? $clog2(LANES_HALF) : 1;
+  localparam int unsigned RF_W = SID_W + DW + AXI_RESP_W + 1;
+
+  generate
+    if (!cfg_check(CFG)) begin : g_cfg_bad
+      $error("gib_port_rob: illegal configuration");
+    end
+    if (IDT > MAX_IDS) begin : g_ids_bad
+      $error("gib_port_rob: ids_tracked above %0d", MAX_IDS);
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------------------
+  // Ordering table
+  logic [IDT-1:0] ent_valid_q;
+  logic [IDT-1:0][SID_W-1:0] ent_id_q;
+  logic [IDT-1:0][CNT_W-1:0] ent_cnt_q;
+  logic [IDT-1:0] ent_atom_q;  // held by an atomic
+  logic [IDT-1:0] ent_ne_q;  // slot chain not empty
+  logic [IDT-1:0][SLOT_W-1:0] ent_head_q;
+  logic [IDT-1:0][SLOT_W-1:0] ent_tail_q;
+  // Slots
+  logic [RS-1:0] slot_busy_q;
+  logic [RS-1:0][1:0] slot_fill_q;  // halves arrived
+  logic [RS-1:0] slot_drained_q;
+  logic [RS-1:0][GRAN_N-1:0][AXI_RESP_W-1:0] slot_resp_q;
+  slot_meta_t [RS-1:0] slot_meta_q;
+  logic [RS-1:0][SLOT_W-1:0] slot_next_q;
+  logic [RS-1:0][LINE_BITS-1:0] slot_data_q;
+  // R scheduler
+  logic lock_q;  // inside a burst of lock_ent_q
+  logic [IDX_W-1:0] lock_ent_q;
+  logic mid_q;  // inside the head slot
+  logic [LINE_OFF_W-1:0] off_q;
+  logic [7:0] left_q;
+
+  // Return flit fields
+  logic ret_valid;
+  logic [SLOT_W-1:0] ret_slot;
+  logic ret_half;
+
+  assign rd_ret_i.ready = 1'b1;
+  assign ret_valid      = rd_ret_i.valid;
+  assign ret_slot       = rd_ret_i.flit.rslot[SLOT_W-1:0];
+  assign ret_half       = rd_ret_i.flit.half;
+
+  // ---------------------------------------------------------------------------------------
+  // Ordering table lookup (CAM over the flop entries)
+  // ---------------------------------------------------------------------------------------
+  logic [  IDT-1:0] ar_match;
+  logic [  IDT-1:0] at_match;
+  logic [  IDT-1:0] ar_match_oh;
+  logic [  IDT-1:0] at_match_oh;
+  logic [  IDT-1:0] free_oh;
+  logic [IDX_W-1:0] ar_match_idx;
+  logic [IDX_W-1:0] at_match_idx;
+  logic [IDX_W-1:0] free_idx;
+  logic             ar_hit;
+  logic             at_hit;
+  logic             free_any;
+
+  always_comb begin
+    for (int unsigned e = 0; e < IDT; e++) begin
+      ar_match[e] = ent_valid_q[e] && (ent_id_q[e] == ar_claim_id);
+      at_match[e] = ent_valid_q[e] && (ent_id_q[e] == at_claim_id);
+    end
+  end
+
+  gib_prio_enc #(
+      .N(IDT)
+  ) u_ar_match_enc (
+      .in    (ar_match),
+      .found (ar_hit),
+      .idx   (ar_match_idx),
+      .onehot(ar_match_oh)
+  );
+
+  gib_prio_enc #(
+      .N(IDT)
+  ) u_at_match_enc (
+      .in    (at_match),
+      .found (at_hit),
+      .idx   (at_match_idx),
+      .onehot(at_match_oh)
+  );
+
+  gib_prio_enc #(
+      .N(IDT)
+  ) u_free_enc (
+      .in    (~ent_valid_q),
+      .found (free_any),
+      .idx   (free_idx),
+      .onehot(free_oh)
+  );
+
+  // An atomic takes a fresh entry (its ID must not be in use); a read joins its ID's entry
+  // unless an atomic holds it, else takes a free one. The atomic claim has priority, so at
+  // most one claim fires a cycle.
+  assign at_claim_ok  = !at_hit && free_any;
+  assign at_claim_ent = ENT_W'(free_idx);
+  assign ar_claim_ok  = !at_claim_valid && (ar_hit ? !ent_atom_q[ar_match_idx] : free_any);
+  assign ar_claim_ent = ENT_W'(ar_hit ? ar_match_idx : free_idx);
+
+  // ---------------------------------------------------------------------------------------
+  // Slot allocation: lowest free slot
+  // ---------------------------------------------------------------------------------------
+  logic [RS-1:0] slot_free_oh;
+
+  gib_prio_enc #(
+      .N(RS)
+  ) u_slot_enc (
+      .in    (~slot_busy_q),
+      .found (slot_avail),
+      .idx   (slot_free),
+      .onehot(slot_free_oh)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // R scheduler
+  // ---------------------------------------------------------------------------------------
+  logic       [       IDT-1:0] ent_rdy;
+  logic       [       IDT-1:0] arb_grant;
+  logic       [     IDX_W-1:0] arb_idx;
+  logic                        arb_valid;
+  logic                        arb_advance;
+  logic       [     IDX_W-1:0] sel_ent;
+  logic       [    SLOT_W-1:0] sel_slot;
+  slot_meta_t                  sel_meta;
+  logic       [LINE_OFF_W-1:0] beat_off;
+  logic       [           7:0] beat_left;
+  logic                        beat_half;
+  logic                        ret_hit;
+  logic                        data_ok;
+  logic                        emit;
+  logic                        last_in_slot;
+  logic                        beat_last;
+  logic       [        DW-1:0] beat_data;
+  logic       [AXI_RESP_W-1:0] beat_resp;
+  logic                        rf_in_ready;
+
+  // An ID is ready to start a burst when its head slot holds the half of its first beat, or
+  // that half arrives in this cycle.
+  always_comb begin
+    for (int unsigned e = 0; e < IDT; e++) begin
+      logic [SLOT_W-1:0] hs;
+      logic              fh;
+      hs = ent_head_q[e];
+      fh = slot_meta_q[hs].start_off[LINE_OFF_W-1];
+      ent_rdy[e] = !lock_q && ent_valid_q[e] && ent_ne_q[e] &&
+          (slot_fill_q[hs][fh] || (ret_valid && ret_slot == hs && ret_half == fh));
+    end
+  end
+
+  gib_rr_arbiter #(
+      .N(IDT)
+  ) u_id_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (ent_rdy),
+      .advance    (arb_advance),
+      .grant      (arb_grant),
+      .grant_idx  (arb_idx),
+      .grant_valid(arb_valid)
+  );
+
+  assign sel_ent      = lock_q ? lock_ent_q : arb_idx;
+  assign sel_slot     = ent_head_q[sel_ent];
+  assign sel_meta     = slot_meta_q[sel_slot];
+  assign beat_off     = mid_q ? off_q : sel_meta.start_off;
+  assign beat_left    = mid_q ? left_q : sel_meta.nbeats_m1;
+  assign beat_half    = beat_off[LINE_OFF_W-1];
+  assign ret_hit      = ret_valid && (ret_slot == sel_slot) && (ret_half == beat_half);
+  assign data_ok      = slot_fill_q[sel_slot][beat_half] || ret_hit;
+
+  // Inside a burst the locked ID waits for its next slot (a long burst streams as slots free);
+  // between bursts the arbiter's choice is ready by construction.
+  assign emit         = rf_in_ready && (lock_q ? (ent_ne_q[lock_ent_q] && data_ok) : arb_valid);
+  assign arb_advance  = emit && !lock_q;
+  assign last_in_slot = (beat_left == 8'd0);
+  assign beat_last    = last_in_slot && sel_meta.last;
+
+  // Beat data: the arriving half (bypass at the head) or the slot's stored line
+  always_comb begin
+    logic [LH_W-1:0] lane_h;
+    logic [     1:0] gran;
+    lane_h    = LH_W'(beat_off[LINE_OFF_W-2:0] >> NB_W);
+    gran      = beat_off[LINE_OFF_W-1:LINE_OFF_W-2];
+    beat_data = slot_data_q[sel_slot][32'(beat_off[LINE_OFF_W-1:NB_W])*DW+:DW];
+    beat_resp = slot_resp_q[sel_slot][gran];
+    if (ret_hit) begin
+      beat_data = rd_ret_i.flit.data[32'(lane_h)*DW+:DW];
+      beat_resp = rd_ret_i.flit.resp[gran[0]];
+    end
+    // An error answer carries no data (the slot may hold an earlier transaction's line).
+    if (sel_meta.err) begin
+      beat_data = '0;
+      beat_resp = RESP_SLVERR;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lock_q     <= 1'b0;
+      lock_ent_q <= '0;
+      mid_q      <= 1'b0;
+    end else if (emit) begin
+      lock_q     <= !beat_last;
+      lock_ent_q <= sel_ent;
+      mid_q      <= !last_in_slot;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (emit) begin
+      off_q  <= next_beat_off(beat_off, sel_meta.size, sel_meta.fixed, sel_meta.inline_mask);
+      left_q <= beat_left - 8'd1;
+    end
+  end
+
+  // R output FIFO: registered outputs, full throughput
+  logic [RF_W-1:0] rf_in;
+  logic [RF_W-1:0] rf_out;
+  logic            rf_empty;
+  logic            rf_full;
+  logic [     1:0] rf_count;
+
+  assign rf_in = {ent_id_q[sel_ent], beat_data, beat_resp, beat_last};
+
+  gib_fifo #(
+      .WIDTH       (RF_W),
+      .DEPTH       (2),
+      .FALL_THROUGH(1'b0)
+  ) u_r_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (emit),
+      .in_ready (rf_in_ready),
+      .in_data  (rf_in),
+      .out_valid(s_rvalid),
+      .out_ready(s_rready),
+      .out_data (rf_out),
+      .count    (rf_count),
+      .full     (rf_full),
+      .empty    (rf_empty)
+  );
+
+  assign {s_rid, s_rdata, s_rresp, s_rlast} = rf_out;
+
+  // ---------------------------------------------------------------------------------------
+  // Ordering table update
+  // ---------------------------------------------------------------------------------------
+  logic pop;  // the head slot of sel_ent is drained
+  logic pop_empty;  // and it was the chain's tail
+  logic link;  // the allocated slot is appended behind a tail
+
+  assign pop = emit && last_in_slot;
+  assign pop_empty = pop && (ent_tail_q[sel_ent] == sel_slot);
+  assign link      = alloc_fire && ent_ne_q[IDX_W'(alloc_ent)] &&
+      !(pop_empty && (IDX_W'(alloc_ent) == sel_ent));
+
+  // Next state of the ordering table: a claim adds a burst, RLAST removes one; an allocation
+  // appends a slot at the tail (or starts the chain), a drained head slot leaves at the head.
+  logic [IDT-1:0]             ent_valid_d;
+  logic [IDT-1:0][ CNT_W-1:0] ent_cnt_d;
+  logic [IDT-1:0]             ent_atom_d;
+  logic [IDT-1:0]             ent_ne_d;
+  logic [IDT-1:0][ SID_W-1:0] ent_id_d;
+  logic [IDT-1:0][SLOT_W-1:0] ent_head_d;
+  logic [IDT-1:0][SLOT_W-1:0] ent_tail_d;
+
+  always_comb begin
+    ent_cnt_d  = ent_cnt_q;
+    ent_atom_d = ent_atom_q;
+    ent_id_d   = ent_id_q;
+    for (int unsigned e = 0; e < IDT; e++) begin
+      logic ar_claim_e;
+      logic at_claim_e;
+      logic rel_e;
+      ar_claim_e   = ar_claim_fire && (ar_claim_ent == ENT_W'(e));
+      at_claim_e   = at_claim_fire && (at_claim_ent == ENT_W'(e));
+      rel_e        = emit && beat_last && (sel_ent == IDX_W'(e));
+      ent_cnt_d[e] = ent_cnt_q[e] + CNT_W'(ar_claim_e || at_claim_e) - CNT_W'(rel_e);
+      if ((ar_claim_e || at_claim_e) && !ent_valid_q[e]) begin
+        ent_atom_d[e] = at_claim_e;
+        ent_id_d[e]   = at_claim_e ? at_claim_id : ar_claim_id;
+      end
+      ent_valid_d[e] = (ent_cnt_d[e] != '0);
+    end
+  end
+
+  always_comb begin
+    ent_ne_d   = ent_ne_q;
+    ent_head_d = ent_head_q;
+    ent_tail_d = ent_tail_q;
+    for (int unsigned e = 0; e < IDT; e++) begin
+      logic pop_e;
+      logic alloc_e;
+      pop_e   = pop && (sel_ent == IDX_W'(e));
+      alloc_e = alloc_fire && (alloc_ent == ENT_W'(e));
+      if (alloc_e && (!ent_ne_q[e] || (pop_e && pop_empty))) begin
+        ent_ne_d[e]   = 1'b1;
+        ent_head_d[e] = slot_free;
+        ent_tail_d[e] = slot_free;
+      end else begin
+        if (alloc_e) ent_tail_d[e] = slot_free;
+        if (pop_e) begin
+          ent_head_d[e] = slot_next_q[sel_slot];
+          ent_ne_d[e]   = !pop_empty;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ent_valid_q <= '0;
+      ent_cnt_q   <= '0;
+      ent_atom_q  <= '0;
+      ent_ne_q    <= '0;
+    end else begin
+      ent_valid_q <= ent_valid_d;
+      ent_cnt_q   <= ent_cnt_d;
+      ent_atom_q  <= ent_atom_d;
+      ent_ne_q    <= ent_ne_d;
+    end
+  end
+
+  // Pointers and IDs are meaningful only while their entry is valid: no reset.
+  always_ff @(posedge clk) begin
+    ent_id_q   <= ent_id_d;
+    ent_head_q <= ent_head_d;
+    ent_tail_q <= ent_tail_d;
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Slot update
+  // ---------------------------------------------------------------------------------------
+  // A slot is taken by an allocation (an error answer arrives with both halves), gains a half
+  // per return, is drained when its last beat leaves, and is freed once drained with both
+  // halves in.
+  logic [RS-1:0]      slot_busy_d;
+  logic [RS-1:0][1:0] slot_fill_d;
+  logic [RS-1:0]      slot_drained_d;
+
+  always_comb begin
+    for (int unsigned s = 0; s < RS; s++) begin
+      logic       alloc_s;
+      logic [1:0] fill_n;
+      logic       drained_n;
+      alloc_s = alloc_fire && (slot_free == SLOT_W'(s));
+      fill_n  = slot_fill_q[s];
+      if (ret_valid && ret_slot == SLOT_W'(s)) fill_n[ret_half] = 1'b1;
+      drained_n         = slot_drained_q[s] || (pop && sel_slot == SLOT_W'(s));
+      slot_busy_d[s]    = slot_busy_q[s];
+      slot_fill_d[s]    = fill_n;
+      slot_drained_d[s] = drained_n;
+      if (alloc_s) begin
+        slot_busy_d[s]    = 1'b1;
+        slot_fill_d[s]    = alloc_meta.err ? 2'b11 : 2'b00;
+        slot_drained_d[s] = 1'b0;
+      end else if (slot_busy_q[s] && drained_n && fill_n == 2'b11) begin
+        slot_busy_d[s]    = 1'b0;
+        slot_fill_d[s]    = 2'b00;
+        slot_drained_d[s] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_busy_q    <= '0;
+      slot_fill_q    <= '0;
+      slot_drained_q <= '0;
+    end else begin
+      slot_busy_q    <= slot_busy_d;
+      slot_fill_q    <= slot_fill_d;
+      slot_drained_q <= slot_drained_d;
+    end
+  end
+
+  // Slot payload: datapath flops with enables
+  always_ff @(posedge clk) begin
+    if (alloc_fire) begin
+      slot_meta_q[slot_free] <= alloc_meta;
+      if (alloc_meta.err) slot_resp_q[slot_free] <= '{default: RESP_SLVERR};
+    end
+    if (link) slot_next_q[ent_tail_q[alloc_ent]] <= slot_free;
+    if (ret_valid) begin
+      slot_data_q[ret_slot][32'(ret_half)*HALF_BITS+:HALF_BITS]     <= rd_ret_i.flit.data;
+      slot_resp_q[ret_slot][32'(ret_half)*HALF_RESP_N+:HALF_RESP_N] <= rd_ret_i.flit.resp;
+    end
+  end
+
+  assign busy        = (|ent_valid_q) || (|slot_busy_q) || !rf_empty;
+
+  // Two free slots: the lowest free one and another
+  assign slot_avail2 = |(~slot_busy_q & ~slot_free_oh);
+
+  logic unused_signals;
+  assign unused_signals = ^{ar_match_oh, at_match_oh, free_oh, at_match_idx,
+                            arb_grant, rf_full, rf_count};
+
+endmodule
