@@ -1,0 +1,150 @@
+// gib_mshr_file_chk: checker of gib_mshr_file, bound to every instance.
+//
+// Checks: allocation takes exactly one free entry (one-hot), only with a free entry and a free
+//   data slot, never for a line that already has an entry (no double allocation), and no two
+//   valid entries ever hold one line; a merge names a valid entry with target room that was
+//   not filling when T3 looked it up (a fill arriving between T3 and T4 still takes the merge:
+//   its merge buffer read is at its own T3, at least three cycles after its arrival); a fill
+//   arrives only for a valid entry not yet filling, with this bank's ID; the fill queue never
+//   overflows; a fill at T4 names a filling entry; miss requests hold
+//   valid and payload until taken.
+// Latency, handshakes: observes only.
+module gib_mshr_file_chk #(
+    parameter string         CONFIG     = "datacenter_nvme",
+    parameter gib_pkg::cfg_t CFG        = gib_pkg::cfg_by_name(CONFIG),
+    parameter int unsigned   BANK_INDEX = 0
+) (
+    input logic                                                                        clk,
+    input logic                                                                        rst_n,
+    input logic                                                                        ma_en,
+    input logic               [      CFG.mshrs_per_bank-1:0]                           alloc_oh,
+    input logic               [      CFG.mshrs_per_bank-1:0]                           free_vec,
+    input logic                                                                        slot_found,
+    input gib_pkg::line_req_t                                                          t4_req,
+    input logic                                                                        mm_en,
+    input logic               [gib_pkg::cfg_mshr_w(CFG)-1:0]                           mm_e,
+    input logic                                                                        mf_en,
+    input logic               [gib_pkg::cfg_mshr_w(CFG)-1:0]                           mf_e,
+    input logic               [      CFG.mshrs_per_bank-1:0]                           valid_q,
+    input logic               [      CFG.mshrs_per_bank-1:0]                           filling_q,
+    input logic               [      CFG.mshrs_per_bank-1:0][                     2:0] ntgt_q,
+    input logic               [      CFG.mshrs_per_bank-1:0][gib_pkg::LINE_ADDR_W-1:0] line_q,
+    input logic                                                                        fill_valid,
+    input logic               [          gib_pkg::MID_W-1:0]                           fill_id,
+    input logic                                                                        fq_overflow,
+    input logic                                                                        miss_valid,
+    input logic                                                                        miss_ready,
+    input gib_pkg::miss_req_t                                                          miss_flit
+);
+
+  localparam int unsigned N = CFG.mshrs_per_bank;
+  localparam int unsigned EntBits = $clog2(N);
+  localparam int unsigned NTgt = 1 + CFG.mshr_secondaries;
+
+  logic                          dup_line;
+  logic                          t4_line_held;
+  logic [CFG.mshrs_per_bank-1:0] filling_t3;  // filling flags as T3 saw them
+
+  always_ff @(posedge clk) begin
+    filling_t3 <= filling_q;
+  end
+
+  always_comb begin
+    dup_line     = 1'b0;
+    t4_line_held = 1'b0;
+    for (int unsigned i = 0; i < N; i++) begin
+      if (valid_q[i] && line_q[i] == t4_req.line_addr) t4_line_held = 1'b1;
+      for (int unsigned j = i + 1; j < N; j++) begin
+        if (valid_q[i] && valid_q[j] && line_q[i] == line_q[j]) dup_line = 1'b1;
+      end
+    end
+  end
+
+  a_alloc_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) ma_en |-> $onehot(alloc_oh))
+  else $error("gib_mshr_file_chk: allocation select %b not one-hot", alloc_oh);
+
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ma_en |-> ((alloc_oh & free_vec) == alloc_oh) && slot_found)
+  else $error("gib_mshr_file_chk: allocation without a free entry or data slot");
+
+  a_no_double_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n) ma_en |-> !t4_line_held)
+  else $error("gib_mshr_file_chk: second MSHR allocated for line %h", t4_req.line_addr);
+
+  a_unique_lines :
+  assert property (@(posedge clk) disable iff (!rst_n) !dup_line)
+  else $error("gib_mshr_file_chk: two valid MSHRs hold one line");
+
+  a_merge_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mm_en |-> valid_q[mm_e] && !filling_t3[mm_e] && (ntgt_q[mm_e] < 3'(NTgt)))
+  else
+    $error(
+        "gib_mshr_file_chk: merge into MSHR %0d not allowed (v%0d f%0d n%0d)",
+        mm_e,
+        valid_q[mm_e],
+        filling_q[mm_e],
+        ntgt_q[mm_e]
+    );
+
+  a_merge_line :
+  assert property (@(posedge clk) disable iff (!rst_n) mm_en |-> (line_q[mm_e] == t4_req.line_addr))
+  else $error("gib_mshr_file_chk: merge into MSHR %0d of another line", mm_e);
+
+  a_fill_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_valid |-> valid_q[fill_id[EntBits-1:0]] && !filling_q[fill_id[EntBits-1:0]] &&
+      ((fill_id >> EntBits) == gib_pkg::MID_W'(BANK_INDEX)))
+  else
+    $error(
+        "gib_mshr_file_chk: fill %0d for an entry not waiting for it (v%b f%b)",
+        fill_id,
+        valid_q,
+        filling_q
+    );
+
+  a_fill_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !fq_overflow)
+  else $error("gib_mshr_file_chk: fill queue overflow, a fill was lost");
+
+  a_fill_release :
+  assert property (@(posedge clk) disable iff (!rst_n) mf_en |-> valid_q[mf_e] && filling_q[mf_e])
+  else $error("gib_mshr_file_chk: fill at T4 for MSHR %0d not filling", mf_e);
+
+  a_miss_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (miss_valid && !miss_ready) |=> miss_valid && $stable(
+      miss_flit
+  ))
+  else $error("gib_mshr_file_chk: miss request dropped or changed before taken");
+
+endmodule
+
+bind gib_mshr_file gib_mshr_file_chk #(
+    .CFG       (CFG),
+    .BANK_INDEX(BANK_INDEX)
+) u_gib_mshr_file_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .ma_en      (ma_en),
+    .alloc_oh   (alloc_oh),
+    .free_vec   (free_vec),
+    .slot_found (slot_found),
+    .t4_req     (t4_req),
+    .mm_en      (mm_en),
+    .mm_e       (mm_e),
+    .mf_en      (mf_en),
+    .mf_e       (mf_e),
+    .valid_q    (valid_q),
+    .filling_q  (filling_q),
+    .ntgt_q     (ntgt_q),
+    .line_q     (line_q),
+    .fill_valid (fill_i.valid),
+    .fill_id    (fill_i.flit.mshr_id),
+    .fq_overflow(fq_overflow),
+    .miss_valid (miss_o.valid),
+    .miss_ready (miss_o.ready),
+    .miss_flit  (miss_o.flit)
+);

@@ -1,0 +1,13 @@
+`verilator_config
+// A replay wait index is declared at the widest of an MSHR, victim and replay index; each wait
+// kind reads only its own low bits.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bank/gib_replay_queue.sv" -match "*function variable*'i'*"
+// Interface ports of the bank when it is linted as a top: signals the far side drives or reads.
+lint_off -rule UNDRIVEN -file "*rtl/if/gib_pwr_bank_if.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gib_pwr_bank_if.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gib_pf_event_if.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gib_perf_if.sv"
+lint_off -rule UNDRIVEN -file "*rtl/if/gib_maint_if.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gib_maint_if.sv"
+lint_off -rule UNDRIVEN -file "*rtl/if/gib_fill_if.sv"
+lint_off -rule UNDRIVEN -file "*rtl/if/gib_mem_wr_done_if.sv"

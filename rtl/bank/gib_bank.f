@@ -1,0 +1,11 @@
+rtl/bank/gib_bank_pkg.sv
+rtl/bank/gib_tag_array.sv
+rtl/bank/gib_plru.sv
+rtl/bank/gib_replay_queue.sv
+rtl/data/gib_data_array.sv
+rtl/mshr/gib_mshr_file.sv
+rtl/victim/gib_victim_buffer.sv
+rtl/bank/gib_bank_rsp.sv
+rtl/bank/gib_bank_post.sv
+rtl/bank/gib_tag_pipe.sv
+rtl/bank/gib_bank.sv

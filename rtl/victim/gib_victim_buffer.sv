@@ -1,0 +1,259 @@
+// gib_victim_buffer: dirty victims of one bank on their way to memory.
+//
+// Function: CFG.victims_per_bank entries. An entry is allocated at the miss's T4 (line address),
+//   receives the corrected line and its poison bits (one per 64-bit word) at D2, then queues for
+//   wb_o in order of arrival; line data is kept in a gib_ram_1r1w. The writeback is read from
+//   the RAM into an output register and offered on wb_o until taken; the entry stays allocated,
+//   and matches lookups (cam_*), until wb_done_i returns for it. A write error response is
+//   reported (ERR_MEM_WRITE). high_water is registered: occupancy >= CFG.victim_high_water.
+// Latency: D2 data in cycle j -> wb_o.valid at the earliest in cycle j+3.
+// Handshakes: wb_o valid/ready (flit stable while valid); wb_done_i valid only.
+module gib_victim_buffer #(
+    parameter string         CONFIG     = "datacenter_nvme",
+    parameter gib_pkg::cfg_t CFG        = gib_pkg::cfg_by_name(CONFIG),
+    parameter int unsigned   BANK_INDEX = 0
+) (
+    // Clock and reset
+    input  logic                                                       clk,
+    input  logic                                                       rst_n,
+    // Lookup (T3)
+    input  logic                  [          gib_pkg::LINE_ADDR_W-1:0] cam_line,
+    output logic                                                       cam_hit,
+    output logic                  [             gib_pkg::VB_IDX_W-1:0] cam_idx,
+    // Allocation (T4)
+    output logic                                                       avail,
+    input  logic                                                       alloc_en,
+    input  logic                  [          gib_pkg::LINE_ADDR_W-1:0] alloc_line,
+    output logic                  [             gib_pkg::VB_IDX_W-1:0] alloc_idx,
+    // Line data (D2)
+    input  logic                                                       data_en,
+    input  logic                  [             gib_pkg::VB_IDX_W-1:0] data_idx,
+    input  logic                  [            gib_pkg::LINE_BITS-1:0] data_line,
+    input  logic                  [       gib_pkg::WORDS_PER_LINE-1:0] data_poison,
+    // Memory side
+           gib_wb_if.src                                               wb_o,
+           gib_mem_wr_done_if.dst                                      wb_done_i,
+    // Status and events
+    output logic                                                       high_water,
+    output logic                  [          gib_pkg::MAX_VICTIMS-1:0] valid_vec,
+    output logic                  [          gib_pkg::MAX_VICTIMS-1:0] free_vec,
+    output logic                  [$clog2(gib_pkg::MAX_VICTIMS+1)-1:0] count,
+    output logic                                                       wb_sent,
+    output logic                                                       err_valid,
+    output gib_pkg::err_event_t                                        err,
+    // Power control of the line RAM
+    input  logic                                                       retain
+);
+
+  import gib_pkg::*;
+
+  localparam int unsigned N = CFG.victims_per_bank;
+  localparam int unsigned IdxW = (N > 1) ? $clog2(N) : 1;
+  localparam int unsigned EntBits = $clog2(N);
+  localparam int unsigned CntW = $clog2(MAX_VICTIMS + 1);
+  localparam int unsigned RamW = LINE_BITS + WORDS_PER_LINE;
+  localparam logic [MID_W-1:0] BankBase = MID_W'(BANK_INDEX) << EntBits;
+
+  if (!cfg_check(CFG)) begin : g_cfg_check
+    $error("gib_victim_buffer: illegal configuration");
+  end
+
+  typedef enum logic [1:0] {
+    ST_FREE   = 2'd0,
+    ST_ALLOC  = 2'd1,  // waiting for its line (D2)
+    ST_QUEUED = 2'd2,  // line stored, waiting for wb_o
+    ST_SENT   = 2'd3   // written, waiting for the write response
+  } st_e;
+
+  st_e  [   N-1:0]                  st_q;
+  logic [   N-1:0][LINE_ADDR_W-1:0] line_q;
+  logic [   N-1:0]                  free_e;
+  logic [   N-1:0]                  match;
+  logic [IdxW-1:0]                  alloc_e;
+  logic [IdxW-1:0]                  cam_e;
+  logic [IdxW-1:0]                  done_e;
+  logic [IdxW-1:0]                  data_e;
+  logic                             done_take;
+
+  always_comb begin
+    for (int unsigned e = 0; e < N; e++) begin
+      free_e[e] = (st_q[e] == ST_FREE);
+      match[e]  = (st_q[e] != ST_FREE) && (line_q[e] == cam_line);
+    end
+  end
+
+  logic [N-1:0] alloc_onehot;
+  gib_prio_enc #(
+      .N(N)
+  ) u_alloc (
+      .in    (free_e),
+      .found (avail),
+      .idx   (alloc_e),
+      .onehot(alloc_onehot)
+  );
+
+  logic [N-1:0] cam_onehot;
+  gib_prio_enc #(
+      .N(N)
+  ) u_cam (
+      .in    (match),
+      .found (cam_hit),
+      .idx   (cam_e),
+      .onehot(cam_onehot)
+  );
+
+  always_comb begin
+    alloc_idx           = '0;
+    alloc_idx[IdxW-1:0] = alloc_e;
+    cam_idx             = '0;
+    cam_idx[IdxW-1:0]   = cam_e;
+  end
+
+  assign data_e    = data_idx[IdxW-1:0];
+  assign done_take = wb_done_i.valid;
+  assign done_e    = wb_done_i.flit.vb_id[IdxW-1:0];
+
+  // ---------------------------------------------------------------------------------------
+  // Drain: send queue -> RAM read -> output register -> wb_o
+  // ---------------------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    DR_IDLE  = 2'd0,
+    DR_READ  = 2'd1,
+    DR_VALID = 2'd2
+  } dr_e;
+
+  dr_e                    dr_q;
+  logic                   sq_valid;
+  logic [       IdxW-1:0] sq_head;
+  logic                   sq_pop;
+  logic [       RamW-1:0] ram_rdata;
+  logic [       IdxW-1:0] out_e_q;
+  logic [       RamW-1:0] out_line_q;
+  logic                   ram_re;
+  logic                   sent;
+
+  logic                   send_q_in_ready;
+  logic [$clog2(N+1)-1:0] send_q_count;
+  logic                   send_q_full;
+  logic                   send_q_empty;
+  gib_fifo #(
+      .WIDTH       (IdxW),
+      .DEPTH       (N),
+      .FALL_THROUGH(0)
+  ) u_send_q (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (data_en),
+      .in_ready (send_q_in_ready),
+      .in_data  (data_e),
+      .out_valid(sq_valid),
+      .out_ready(sq_pop),
+      .out_data (sq_head),
+      .count    (send_q_count),
+      .full     (send_q_full),
+      .empty    (send_q_empty)
+  );
+
+  assign ram_re = (dr_q == DR_IDLE) && sq_valid;
+  assign sq_pop = ram_re;
+  assign sent   = wb_o.valid && wb_o.ready;
+
+  gib_ram_1r1w #(
+      .DEPTH(N),
+      .WIDTH(RamW)
+  ) u_lines (
+      .clk     (clk),
+      .we      (data_en),
+      .waddr   (data_e),
+      .wdata   ({data_poison, data_line}),
+      .re      (ram_re),
+      .raddr   (sq_head),
+      .rdata   (ram_rdata),
+      .retain  (retain),
+      .power_en(1'b1)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dr_q <= DR_IDLE;
+    end else begin
+      case (dr_q)
+        DR_IDLE:  if (ram_re) dr_q <= DR_READ;
+        DR_READ:  dr_q <= DR_VALID;
+        DR_VALID: if (sent) dr_q <= DR_IDLE;
+        default:  dr_q <= DR_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ram_re) out_e_q <= sq_head;
+    if (dr_q == DR_READ) out_line_q <= ram_rdata;
+  end
+
+  assign wb_o.valid = (dr_q == DR_VALID);
+  always_comb begin
+    wb_o.flit.vb_id     = BankBase | MID_W'(out_e_q);
+    wb_o.flit.line_addr = line_q[out_e_q];
+    wb_o.flit.poison    = out_line_q[LINE_BITS+:WORDS_PER_LINE];
+    wb_o.flit.data      = out_line_q[LINE_BITS-1:0];
+  end
+  assign wb_sent = sent;
+
+  // ---------------------------------------------------------------------------------------
+  // Entry state
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned e = 0; e < N; e++) begin
+        st_q[e] <= ST_FREE;
+      end
+    end else begin
+      if (alloc_en) st_q[alloc_e] <= ST_ALLOC;
+      if (data_en) st_q[data_e] <= ST_QUEUED;
+      if (sent) st_q[out_e_q] <= ST_SENT;
+      if (done_take) st_q[done_e] <= ST_FREE;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_en) line_q[alloc_e] <= alloc_line;
+  end
+
+  // Status
+  always_comb begin
+    count     = '0;
+    valid_vec = '0;
+    free_vec  = '0;
+    for (int unsigned e = 0; e < N; e++) begin
+      count += CntW'(!free_e[e]);
+      valid_vec[e] = !free_e[e];
+      if (done_take && done_e == IdxW'(e)) free_vec[e] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      high_water <= 1'b0;
+    end else begin
+      high_water <= (count >= CntW'(CFG.victim_high_water));
+    end
+  end
+
+  always_comb begin
+    err_valid     = done_take && (wb_done_i.flit.resp != RESP_OKAY);
+    err           = '0;
+    err.kind      = ERR_MEM_WRITE;
+    err.bank      = BANK_IDX_W'(BANK_INDEX);
+    err.line_addr = line_q[done_e];
+  end
+
+  logic unused;
+  assign unused = ^{wb_done_i.flit.vb_id, data_idx};
+
+  // Status outputs of common cells that this module does not need
+  logic unused_cell_outputs;
+  assign unused_cell_outputs = ^{send_q_in_ready, send_q_count, send_q_full, send_q_empty,
+      alloc_onehot, cam_onehot};
+
+endmodule
