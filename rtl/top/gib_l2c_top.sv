@@ -1,0 +1,437 @@
+// gib_l2c_top: Gibraltar-L2C top level: flat AXI4 slave ports, AXI4 master, APB4, Q-channel.
+//
+// Function: CFG = gib_pkg::cfg_by_name(CONFIG). Reset synchronizers for rst_n (clk) and presetn
+//   (pclk); a free-running 16-bit cycle counter `now`; CFG.num_ports gib_port, gib_req_xbar,
+//   CFG.num_banks gib_bank, gib_rsp_xbar and gib_mem_if, joined by arrays of interfaces.
+// Units not built yet are absent; their connections are tied to safe values:
+//   prefetcher: pf_req valid low. Maintenance engine: maint req_valid low. Power and quiesce
+//   controller: pwr_bank retain low and way_power_en all ones; pwr_port hold = OR of the banks'
+//   init_busy (tag initialisation after reset); no clock gates yet, so test_en is unused.
+//   Register block: cfg regs constant defaults (part_way_mask all ones for every partition,
+//   port_weight 1 each, prefetch disabled, clock gating disabled, way_enable all ones, other
+//   fields zero); APB pready = 1, prdata = 0, pslverr = 1 (every access errors); irq = 0; the
+//   banks' prefetch, error and performance events and the memory errors go to no sink yet.
+//   Q-channel: qacceptn stays high (a quiesce request is never accepted, since accepting
+//   without draining would be unsafe); qdeny = NOT qreqn synchronised into clk (gib_sync_2ff), so
+//   every request is denied and the denial ends when qreqn returns high; qactive = 1.
+// Latency: see the units; read hit 10 cycles from AR handshake to first R beat.
+// Handshakes: AXI4 valid/ready on every slave and master channel; APB4 completes every access
+//   in its first access cycle.
+module gib_l2c_top #(
+    parameter  string         CONFIG = "datacenter_nvme",
+    localparam gib_pkg::cfg_t CFG    = gib_pkg::cfg_by_name(CONFIG),
+    localparam int unsigned   NP     = CFG.num_ports,
+    localparam int unsigned   DW     = CFG.port_data_w,
+    localparam int unsigned   MW     = CFG.mem_data_w
+) (
+    // Clocks, resets, test
+    input  logic                                                      clk,
+    input  logic                                                      rst_n,
+    input  logic                                                      pclk,
+    input  logic                                                      presetn,
+    input  logic                                                      test_en,
+    // AXI4 slave ports, write address (indexed by port)
+    input  logic [                  NP-1:0]                           s_awvalid,
+    output logic [                  NP-1:0]                           s_awready,
+    input  logic [                  NP-1:0][      gib_pkg::SID_W-1:0] s_awid,
+    input  logic [                  NP-1:0][     gib_pkg::ADDR_W-1:0] s_awaddr,
+    input  logic [                  NP-1:0][  gib_pkg::AXI_LEN_W-1:0] s_awlen,
+    input  logic [                  NP-1:0][ gib_pkg::AXI_SIZE_W-1:0] s_awsize,
+    input  logic [                  NP-1:0][gib_pkg::AXI_BURST_W-1:0] s_awburst,
+    input  logic [                  NP-1:0]                           s_awlock,
+    input  logic [                  NP-1:0][gib_pkg::AXI_CACHE_W-1:0] s_awcache,
+    input  logic [                  NP-1:0][ gib_pkg::AXI_PROT_W-1:0] s_awprot,
+    input  logic [                  NP-1:0][     gib_pkg::USER_W-1:0] s_awuser,
+    input  logic [                  NP-1:0][ gib_pkg::AXI_ATOP_W-1:0] s_awatop,
+    // AXI4 slave ports, write data (indexed by port)
+    input  logic [                  NP-1:0]                           s_wvalid,
+    output logic [                  NP-1:0]                           s_wready,
+    input  logic [                  NP-1:0][                  DW-1:0] s_wdata,
+    input  logic [                  NP-1:0][                DW/8-1:0] s_wstrb,
+    input  logic [                  NP-1:0]                           s_wlast,
+    // AXI4 slave ports, write response (indexed by port)
+    output logic [                  NP-1:0]                           s_bvalid,
+    input  logic [                  NP-1:0]                           s_bready,
+    output logic [                  NP-1:0][      gib_pkg::SID_W-1:0] s_bid,
+    output logic [                  NP-1:0][ gib_pkg::AXI_RESP_W-1:0] s_bresp,
+    // AXI4 slave ports, read address (indexed by port)
+    input  logic [                  NP-1:0]                           s_arvalid,
+    output logic [                  NP-1:0]                           s_arready,
+    input  logic [                  NP-1:0][      gib_pkg::SID_W-1:0] s_arid,
+    input  logic [                  NP-1:0][     gib_pkg::ADDR_W-1:0] s_araddr,
+    input  logic [                  NP-1:0][  gib_pkg::AXI_LEN_W-1:0] s_arlen,
+    input  logic [                  NP-1:0][ gib_pkg::AXI_SIZE_W-1:0] s_arsize,
+    input  logic [                  NP-1:0][gib_pkg::AXI_BURST_W-1:0] s_arburst,
+    input  logic [                  NP-1:0]                           s_arlock,
+    input  logic [                  NP-1:0][gib_pkg::AXI_CACHE_W-1:0] s_arcache,
+    input  logic [                  NP-1:0][ gib_pkg::AXI_PROT_W-1:0] s_arprot,
+    input  logic [                  NP-1:0][     gib_pkg::USER_W-1:0] s_aruser,
+    // AXI4 slave ports, read data (indexed by port)
+    output logic [                  NP-1:0]                           s_rvalid,
+    input  logic [                  NP-1:0]                           s_rready,
+    output logic [                  NP-1:0][      gib_pkg::SID_W-1:0] s_rid,
+    output logic [                  NP-1:0][                  DW-1:0] s_rdata,
+    output logic [                  NP-1:0][ gib_pkg::AXI_RESP_W-1:0] s_rresp,
+    output logic [                  NP-1:0]                           s_rlast,
+    // AXI4 master, read address
+    output logic                                                      m_arvalid,
+    input  logic                                                      m_arready,
+    output logic [      gib_pkg::MID_W-1:0]                           m_arid,
+    output logic [     gib_pkg::ADDR_W-1:0]                           m_araddr,
+    output logic [  gib_pkg::AXI_LEN_W-1:0]                           m_arlen,
+    output logic [ gib_pkg::AXI_SIZE_W-1:0]                           m_arsize,
+    output logic [gib_pkg::AXI_BURST_W-1:0]                           m_arburst,
+    output logic [gib_pkg::AXI_CACHE_W-1:0]                           m_arcache,
+    output logic [ gib_pkg::AXI_PROT_W-1:0]                           m_arprot,
+    // AXI4 master, read data
+    input  logic                                                      m_rvalid,
+    output logic                                                      m_rready,
+    input  logic [      gib_pkg::MID_W-1:0]                           m_rid,
+    input  logic [                  MW-1:0]                           m_rdata,
+    input  logic [ gib_pkg::AXI_RESP_W-1:0]                           m_rresp,
+    input  logic                                                      m_rlast,
+    // AXI4 master, write address
+    output logic                                                      m_awvalid,
+    input  logic                                                      m_awready,
+    output logic [      gib_pkg::MID_W-1:0]                           m_awid,
+    output logic [     gib_pkg::ADDR_W-1:0]                           m_awaddr,
+    output logic [  gib_pkg::AXI_LEN_W-1:0]                           m_awlen,
+    output logic [ gib_pkg::AXI_SIZE_W-1:0]                           m_awsize,
+    output logic [gib_pkg::AXI_BURST_W-1:0]                           m_awburst,
+    output logic [gib_pkg::AXI_CACHE_W-1:0]                           m_awcache,
+    output logic [ gib_pkg::AXI_PROT_W-1:0]                           m_awprot,
+    // AXI4 master, write data (WUSER: poison per 64-bit word)
+    output logic                                                      m_wvalid,
+    input  logic                                                      m_wready,
+    output logic [                  MW-1:0]                           m_wdata,
+    output logic [                MW/8-1:0]                           m_wstrb,
+    output logic                                                      m_wlast,
+    output logic [               MW/64-1:0]                           m_wuser,
+    // AXI4 master, write response
+    input  logic                                                      m_bvalid,
+    output logic                                                      m_bready,
+    input  logic [      gib_pkg::MID_W-1:0]                           m_bid,
+    input  logic [ gib_pkg::AXI_RESP_W-1:0]                           m_bresp,
+    // APB4 register port (pclk)
+    input  logic                                                      psel,
+    input  logic                                                      penable,
+    input  logic                                                      pwrite,
+    input  logic [                    11:0]                           paddr,
+    input  logic [                    31:0]                           pwdata,
+    input  logic [                     3:0]                           pstrb,
+    input  logic [                     2:0]                           pprot,
+    output logic                                                      pready,
+    output logic [                    31:0]                           prdata,
+    output logic                                                      pslverr,
+    // Interrupt (pclk)
+    output logic                                                      irq,
+    // Q-channel (clk)
+    input  logic                                                      qreqn,
+    output logic                                                      qacceptn,
+    output logic                                                      qdeny,
+    output logic                                                      qactive
+);
+  import gib_pkg::*;
+
+  localparam int unsigned NB = CFG.num_banks;
+  localparam logic [gib_pkg::TIME_W-1:0] TIME_ONE = gib_pkg::TIME_W'(1);
+
+  if (!cfg_check(CFG)) begin : g_cfg_error
+    $error("gib_l2c_top: illegal configuration %s", CONFIG);
+  end
+
+  // Register defaults while no register block exists
+  function automatic cfg_regs_t cfg_regs_default();
+    cfg_regs_t r;
+    r               = '0;
+    r.part_way_mask = '1;
+    for (int unsigned p = 0; p < MAX_PORTS; p++) begin
+      r.port_weight[p] = WEIGHT_W'(1);
+    end
+    r.pf_enable  = 1'b0;
+    r.cg_enable  = 1'b0;
+    r.way_enable = '1;
+    return r;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Resets and the cycle counter
+  // ---------------------------------------------------------------------------------------
+  logic              rst_n_core;  // rst_n released synchronously to clk
+  logic              presetn_apb;  // presetn released synchronously to pclk
+  logic [TIME_W-1:0] now_q;
+
+  gib_reset_sync u_rst_sync_clk (
+      .clk        (clk),
+      .rst_n_async(rst_n),
+      .rst_n_sync (rst_n_core)
+  );
+
+  gib_reset_sync u_rst_sync_pclk (
+      .clk        (pclk),
+      .rst_n_async(presetn),
+      .rst_n_sync (presetn_apb)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n_core) begin
+      now_q <= '0;
+    end else begin
+      now_q <= now_q + TIME_ONE;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Interfaces between the units
+  // ---------------------------------------------------------------------------------------
+  gib_line_req_if port_req[NP] ();
+  gib_rd_ret_if port_rd[NP] ();
+  gib_wr_done_if port_wr[NP] ();
+  gib_pwr_port_if pwr_port[NP] ();
+  gib_bank_req_if bank_req[NB] ();
+  gib_rd_ret_if bank_rd[NB] ();
+  gib_wr_done_if bank_wr[NB] ();
+  gib_miss_req_if miss[NB] ();
+  gib_fill_if fill[NB] ();
+  gib_wb_if wb[NB] ();
+  gib_mem_wr_done_if wb_done[NB] ();
+  gib_pf_event_if pf_event[NB] ();
+  gib_maint_if maint[NB] ();
+  gib_pwr_bank_if pwr_bank[NB] ();
+  gib_err_if bank_err[NB] ();
+  gib_perf_if bank_perf[NB] ();
+  gib_err_if mem_err ();
+  gib_pf_req_if pf_req ();
+  gib_cfg_if cfg ();
+
+  logic [NB-1:0] vb_high_water;
+  logic [NB-1:0] bank_init_busy;
+
+  // ---------------------------------------------------------------------------------------
+  // Slave ports
+  // ---------------------------------------------------------------------------------------
+  for (genvar p = 0; p < NP; p++) begin : g_port
+    gib_port #(
+        .CFG       (CFG),
+        .PORT_INDEX(p)
+    ) u_port (
+        .clk      (clk),
+        .rst_n    (rst_n_core),
+        .s_awvalid(s_awvalid[p]),
+        .s_awready(s_awready[p]),
+        .s_awid   (s_awid[p]),
+        .s_awaddr (s_awaddr[p]),
+        .s_awlen  (s_awlen[p]),
+        .s_awsize (s_awsize[p]),
+        .s_awburst(s_awburst[p]),
+        .s_awlock (s_awlock[p]),
+        .s_awcache(s_awcache[p]),
+        .s_awprot (s_awprot[p]),
+        .s_awuser (s_awuser[p]),
+        .s_awatop (s_awatop[p]),
+        .s_wvalid (s_wvalid[p]),
+        .s_wready (s_wready[p]),
+        .s_wdata  (s_wdata[p]),
+        .s_wstrb  (s_wstrb[p]),
+        .s_wlast  (s_wlast[p]),
+        .s_bvalid (s_bvalid[p]),
+        .s_bready (s_bready[p]),
+        .s_bid    (s_bid[p]),
+        .s_bresp  (s_bresp[p]),
+        .s_arvalid(s_arvalid[p]),
+        .s_arready(s_arready[p]),
+        .s_arid   (s_arid[p]),
+        .s_araddr (s_araddr[p]),
+        .s_arlen  (s_arlen[p]),
+        .s_arsize (s_arsize[p]),
+        .s_arburst(s_arburst[p]),
+        .s_arlock (s_arlock[p]),
+        .s_arcache(s_arcache[p]),
+        .s_arprot (s_arprot[p]),
+        .s_aruser (s_aruser[p]),
+        .s_rvalid (s_rvalid[p]),
+        .s_rready (s_rready[p]),
+        .s_rid    (s_rid[p]),
+        .s_rdata  (s_rdata[p]),
+        .s_rresp  (s_rresp[p]),
+        .s_rlast  (s_rlast[p]),
+        .req_o    (port_req[p]),
+        .rd_ret_i (port_rd[p]),
+        .wr_done_i(port_wr[p]),
+        .pwr      (pwr_port[p])
+    );
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Crossbars, banks, memory interface
+  // ---------------------------------------------------------------------------------------
+  gib_req_xbar #(
+      .CFG(CFG)
+  ) u_req_xbar (
+      .clk       (clk),
+      .rst_n     (rst_n_core),
+      .port_req_i(port_req),
+      .pf_req_i  (pf_req),
+      .bank_req_o(bank_req),
+      .cfg       (cfg)
+  );
+
+  for (genvar b = 0; b < NB; b++) begin : g_bank
+    gib_bank #(
+        .CFG       (CFG),
+        .BANK_INDEX(b)
+    ) u_bank (
+        .clk          (clk),
+        .rst_n        (rst_n_core),
+        .now          (now_q),
+        .req_i        (bank_req[b]),
+        .rd_ret_o     (bank_rd[b]),
+        .wr_done_o    (bank_wr[b]),
+        .miss_o       (miss[b]),
+        .fill_i       (fill[b]),
+        .wb_o         (wb[b]),
+        .wb_done_i    (wb_done[b]),
+        .vb_high_water(vb_high_water[b]),
+        .pf_event_o   (pf_event[b]),
+        .maint_i      (maint[b]),
+        .pwr          (pwr_bank[b]),
+        .cfg          (cfg),
+        .err_o        (bank_err[b]),
+        .perf_o       (bank_perf[b])
+    );
+  end
+
+  gib_rsp_xbar #(
+      .CFG(CFG)
+  ) u_rsp_xbar (
+      .clk      (clk),
+      .rst_n    (rst_n_core),
+      .bank_rd_i(bank_rd),
+      .bank_wr_i(bank_wr),
+      .port_rd_o(port_rd),
+      .port_wr_o(port_wr)
+  );
+
+  gib_mem_if #(
+      .CFG(CFG)
+  ) u_mem_if (
+      .clk          (clk),
+      .rst_n        (rst_n_core),
+      .miss_i       (miss),
+      .fill_o       (fill),
+      .wb_i         (wb),
+      .wb_done_o    (wb_done),
+      .vb_high_water(vb_high_water),
+      .err_o        (mem_err),
+      .m_arvalid    (m_arvalid),
+      .m_arready    (m_arready),
+      .m_arid       (m_arid),
+      .m_araddr     (m_araddr),
+      .m_arlen      (m_arlen),
+      .m_arsize     (m_arsize),
+      .m_arburst    (m_arburst),
+      .m_arcache    (m_arcache),
+      .m_arprot     (m_arprot),
+      .m_rvalid     (m_rvalid),
+      .m_rready     (m_rready),
+      .m_rid        (m_rid),
+      .m_rdata      (m_rdata),
+      .m_rresp      (m_rresp),
+      .m_rlast      (m_rlast),
+      .m_awvalid    (m_awvalid),
+      .m_awready    (m_awready),
+      .m_awid       (m_awid),
+      .m_awaddr     (m_awaddr),
+      .m_awlen      (m_awlen),
+      .m_awsize     (m_awsize),
+      .m_awburst    (m_awburst),
+      .m_awcache    (m_awcache),
+      .m_awprot     (m_awprot),
+      .m_wvalid     (m_wvalid),
+      .m_wready     (m_wready),
+      .m_wdata      (m_wdata),
+      .m_wstrb      (m_wstrb),
+      .m_wlast      (m_wlast),
+      .m_wuser      (m_wuser),
+      .m_bvalid     (m_bvalid),
+      .m_bready     (m_bready),
+      .m_bid        (m_bid),
+      .m_bresp      (m_bresp)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Absent units: safe tie-offs
+  // ---------------------------------------------------------------------------------------
+  // Register block: constant configuration.
+  assign cfg.regs     = cfg_regs_default();
+
+  // Prefetcher: no prefetch requests; the banks' prefetch events are not used.
+  assign pf_req.valid = 1'b0;
+  assign pf_req.flit  = '0;
+  logic unused_pf_ready;
+  assign unused_pf_ready = pf_req.ready;
+
+  // Per bank: no maintenance operations, RAMs powered and not in retention; error,
+  // performance and prefetch events have no destination yet.
+  for (genvar b = 0; b < NB; b++) begin : g_bank_tie
+    assign maint[b].req_valid       = 1'b0;
+    assign maint[b].req             = '0;
+    assign pwr_bank[b].retain       = 1'b0;
+    assign pwr_bank[b].way_power_en = '1;
+    assign bank_init_busy[b]        = pwr_bank[b].init_busy;
+
+    logic [$bits(maint_done_t)+1:0] unused_maint;
+    logic [                    1:0] unused_pwr;
+    logic [   $bits(err_event_t):0] unused_err;
+    logic [ $bits(bank_perf_t)-1:0] unused_perf;
+    logic [    $bits(pf_event_t):0] unused_pf_event;
+
+    assign unused_maint    = {maint[b].req_ready, maint[b].done_valid, maint[b].done};
+    assign unused_pwr      = {pwr_bank[b].idle, pwr_bank[b].clean};
+    assign unused_err      = {bank_err[b].valid, bank_err[b].flit};
+    assign unused_perf     = bank_perf[b].ev;
+    assign unused_pf_event = {pf_event[b].valid, pf_event[b].flit};
+  end
+
+  logic [$bits(err_event_t):0] unused_mem_err;
+  assign unused_mem_err = {mem_err.valid, mem_err.flit};
+
+  // Power controller: hold the ports' AR/AW acceptance while any bank initialises its tags.
+  for (genvar p = 0; p < NP; p++) begin : g_port_tie
+    logic [MAX_BANKS:0] unused_pwr_port;
+    assign pwr_port[p].hold = |bank_init_busy;
+    assign unused_pwr_port  = {pwr_port[p].busy, pwr_port[p].wake};
+  end
+
+  // No clock gates yet: test_en has no function.
+  logic unused_test_en;
+  assign unused_test_en = test_en;
+
+  // APB4: no register block; every access completes at once with an error.
+  logic        unused_presetn_apb;
+  logic [53:0] unused_apb;  // psel, penable, pwrite, paddr, pwdata, pstrb, pprot
+  assign pready             = 1'b1;
+  assign prdata             = '0;
+  assign pslverr            = 1'b1;
+  assign irq                = 1'b0;
+  assign unused_presetn_apb = presetn_apb;
+  assign unused_apb         = {psel, penable, pwrite, paddr, pwdata, pstrb, pprot};
+
+  // Q-channel: never accept (no drain yet); deny every request while qreqn is low.
+  logic qreqn_sync;
+
+  gib_sync_2ff #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b1)
+  ) u_qreqn_sync (
+      .clk  (clk),
+      .rst_n(rst_n_core),
+      .d    (qreqn),
+      .q    (qreqn_sync)
+  );
+
+  assign qacceptn = 1'b1;
+  assign qdeny    = !qreqn_sync;
+  assign qactive  = 1'b1;
+
+endmodule

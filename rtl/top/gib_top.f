@@ -1,0 +1,1 @@
+rtl/top/gib_l2c_top.sv
