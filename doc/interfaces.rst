@@ -1028,6 +1028,12 @@ Timing: AR handshake in cycle 0 to ``req_o.valid`` in cycle 2 at the latest, fro
 register; ``rd_ret_i.valid`` in cycle *k* to ``s_rvalid`` in cycle *k* + 1 for the burst at
 the head of its ID's order.
 
+**Decision (write strobes outside the transfer).** The port ANDs each beat's ``s_wstrb``
+with the byte lanes that the beat's address and ``AWSIZE`` make active (for a FIXED burst,
+the same lanes on every beat), so a strobe a master sets outside its transfer writes
+nothing. The AXI protocol requires masters to keep those strobes low; masking them keeps a
+faulty master from writing bytes outside its own transfer.
+
 ``gib_req_xbar #(CONFIG, CFG)``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

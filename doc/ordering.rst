@@ -71,8 +71,10 @@ Read slots are allocated in AR order before a request leaves
 **Rule.** The port allocates one read slot per line, in AR order, before the line request
 leaves the port; a line request is never sent without its slot. A burst longer than the
 free slots sends its first lines and the rest as slots free; slots free in order as their
-beats leave on R. Write slots are allocated in AW order the same way and free when B is
-sent.
+beats leave on R. Write slots are allocated in AW order the same way, one per line; a
+write slot frees when the write done of its line returns (the burst's B is counted in its
+write transaction entry, not in slots), so a write burst longer than the write slots
+streams as its lines complete instead of waiting for slots that only its own B would free.
 
 **Hazard.** If a return could find no slot, the port would have to refuse it; a refused
 return would block the bank's output and, through the response crossbar, returns to other
