@@ -13,6 +13,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gib_bank_req_if.sv"
 // The configuration registers come from the register block; the crossbar reads port_weight only.
 lint_off -rule UNDRIVEN -file "*rtl/if/gib_cfg_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gib_cfg_if.sv"
-// The per-bank credit count is read only by the bound checker gib_req_xbar_chk, which compares it
-// with its own model of the bank queues; the crossbar itself needs only the credit-available bit.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/xbar/gib_req_xbar.sv" -match "*credit_count*"

@@ -13,7 +13,9 @@
 //   buffer read, k+2 fill register); error event in k+1.
 // Handshakes: miss_valid/miss_ready; AR valid/ready with a stable register; m_rready is held
 //   high (every beat is taken each cycle); fill_valid has no ready (a bank always takes a fill).
-//   read_hold stops new AR issue (writes win when a victim buffer is at high water).
+//   read_hold stops new AR issue (writes win when a victim buffer is at high water). At most one
+//   master address is valid a cycle: a new AR is loaded only when aw_free (no AW left waiting
+//   next cycle); ar_free and ar_start (a new AR loaded) tell the write side the same.
 module gib_mem_rd #(
     parameter string         CONFIG = "datacenter_nvme",
     parameter gib_pkg::cfg_t CFG    = gib_pkg::cfg_by_name(CONFIG)
@@ -26,6 +28,9 @@ module gib_mem_rd #(
     output logic                [  CFG.num_banks-1:0] miss_ready,
     input  gib_pkg::miss_req_t  [  CFG.num_banks-1:0] miss_flit,
     input  logic                                      read_hold,
+    input  logic                                      aw_free,
+    output logic                                      ar_free,
+    output logic                                      ar_start,
     // Fills to the banks (one shared payload, valid per bank)
     output logic                [  CFG.num_banks-1:0] fill_valid,
     output gib_pkg::fill_t                            fill_flit,
@@ -56,7 +61,6 @@ module gib_mem_rd #(
   localparam int unsigned MW = CFG.mem_data_w;
   localparam int unsigned BEATS = cfg_mem_beats(CFG);
   localparam int unsigned BEAT_W = $clog2(BEATS);
-  localparam int unsigned WORD_SHIFT = $clog2(MW / WORD_BITS);  // log2(64-bit words per beat)
   localparam int unsigned BANK_SEL_W = cfg_bank_w(CFG);
   localparam int unsigned ENTRY_W = $clog2(CFG.mshrs_per_bank);  // MSHR index bits of an ID
   localparam int unsigned NID = NB * CFG.mshrs_per_bank;  // read IDs in use
@@ -81,7 +85,7 @@ module gib_mem_rd #(
   logic      [               NB-1:0]                        ar_grant;
   logic      [       BANK_SEL_W-1:0]                        unused_ar_grant_idx;
   logic                                                     ar_grant_valid;
-  logic                                                     ar_free;
+  logic                                                     ar_open;  // a new AR may load
   logic                                                     ar_load;
   logic      [$bits(miss_req_t)-1:0]                        ar_sel;
   miss_req_t                                                ar_flit;
@@ -95,10 +99,14 @@ module gib_mem_rd #(
     assign miss_bits[b] = miss_flit[b];
   end
 
+  // The AR register is free when empty or taken this cycle; a new AR loads only if no AW will
+  // be valid beside it next cycle, so the slave can never take an AR and an AW in one cycle.
   assign ar_req     = miss_valid & {NB{!read_hold}};
   assign ar_free    = !ar_valid_q || m_arready;
-  assign ar_load    = ar_grant_valid && ar_free;
-  assign miss_ready = ar_grant & {NB{ar_free}};
+  assign ar_open    = ar_free && aw_free;
+  assign ar_load    = ar_grant_valid && ar_open;
+  assign miss_ready = ar_grant & {NB{ar_open}};
+  assign ar_start   = ar_load;
 
   gib_rr_arbiter #(
       .N(NB)
@@ -106,7 +114,7 @@ module gib_mem_rd #(
       .clk        (clk),
       .rst_n      (rst_n),
       .req        (ar_req),
-      .advance    (ar_free),
+      .advance    (ar_open),
       .grant      (ar_grant),
       .grant_idx  (unused_ar_grant_idx),
       .grant_valid(ar_grant_valid)
@@ -171,16 +179,13 @@ module gib_mem_rd #(
   );
 
   // ---------------------------------------------------------------------------------------
-  // R: per-ID beat count, worst response, first failing word; beat buffer
+  // R: per-ID beat count and worst response; beat buffer
   // ---------------------------------------------------------------------------------------
   logic [       NID-1:0][    BEAT_W-1:0] beat_q;  // next beat index of each ID
   logic [       NID-1:0][AXI_RESP_W-1:0] resp_q;  // worst response so far (OKAY, SLVERR, DECERR)
-  logic [       NID-1:0][           2:0] err_word_q;  // first failing 64-bit word of the line
   logic [    BEAT_W-1:0]                 r_beat;
   logic [AXI_RESP_W-1:0]                 r_resp;  // this beat's response, EXOKAY read as OKAY
   logic [AXI_RESP_W-1:0]                 r_worst;
-  logic [           2:0]                 r_word;  // first word of this beat
-  logic [           2:0]                 r_err_word;
 
   // IDs above the MSHR count are never issued: the upper ID bits are not used.
   if (ID_W < MID_W) begin : g_rid_high
@@ -195,18 +200,14 @@ module gib_mem_rd #(
   assign r_beat      = beat_q[r_id];
   assign r_resp      = m_rresp[1] ? m_rresp : RESP_OKAY;
   assign r_worst     = (r_resp > resp_q[r_id]) ? r_resp : resp_q[r_id];
-  assign r_word      = {r_beat, {WORD_SHIFT{1'b0}}};  // beat bits + word bits = 3
-  assign r_err_word  = (r_resp[1] && !resp_q[r_id][1]) ? r_word : err_word_q[r_id];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      beat_q     <= '0;
-      resp_q     <= '0;
-      err_word_q <= '0;
+      beat_q <= '0;
+      resp_q <= '0;
     end else if (r_fire) begin
-      beat_q[r_id]     <= m_rlast ? '0 : r_beat + BEAT_ONE;
-      resp_q[r_id]     <= m_rlast ? RESP_OKAY : r_worst;
-      err_word_q[r_id] <= m_rlast ? '0 : r_err_word;
+      beat_q[r_id] <= m_rlast ? '0 : r_beat + BEAT_ONE;
+      resp_q[r_id] <= m_rlast ? RESP_OKAY : r_worst;
     end
   end
 
@@ -239,7 +240,6 @@ module gib_mem_rd #(
   logic  [     MID_W-1:0] asm_id_q;
   logic  [        MW-1:0] asm_last_q;  // the line's last beat
   logic  [AXI_RESP_W-1:0] asm_resp_q;
-  logic  [           2:0] asm_word_q;
   logic  [BANK_SEL_W-1:0] asm_bank;
   logic  [        NB-1:0] fill_valid_q;
   fill_t                  fill_q;
@@ -257,7 +257,6 @@ module gib_mem_rd #(
       asm_id_q   <= m_rid;
       asm_last_q <= m_rdata;
       asm_resp_q <= r_worst;
-      asm_word_q <= r_err_word;
     end
   end
 
@@ -284,14 +283,14 @@ module gib_mem_rd #(
   assign fill_valid = fill_valid_q;
   assign fill_flit  = fill_q;
 
-  // Error event of a failed fill, in the assembly cycle (the line address is read then).
+  // Error event of a failed fill, in the assembly cycle (the line address is read then); way,
+  // word and syndrome are zero for memory errors.
   always_comb begin
     rd_err_valid          = asm_valid_q && asm_resp_q[1];
     rd_err_flit           = '0;
     rd_err_flit.kind      = ERR_MEM_READ;
     rd_err_flit.bank      = BANK_IDX_W'(asm_id_q >> ENTRY_W);
     rd_err_flit.line_addr = err_line;
-    rd_err_flit.word      = asm_word_q;
   end
 
 endmodule

@@ -13,6 +13,9 @@
 //   W is not backpressured. B in cycle k -> wb_done valid and error event in k+1.
 // Handshakes: wb_valid/wb_ready; AW and W valid/ready from stable registers; m_bready is held
 //   high; wb_done has no ready. wr_pending is high while a writeback waits or is being sent.
+//   A writeback starts only when ar_free (no AR left waiting next cycle) and not aw_hold (a new
+//   AR loads this cycle), so at most one master address is valid a cycle; aw_free tells the
+//   read side the same of the AW register.
 module gib_mem_wr #(
     parameter string         CONFIG = "datacenter_nvme",
     parameter gib_pkg::cfg_t CFG    = gib_pkg::cfg_by_name(CONFIG)
@@ -25,6 +28,9 @@ module gib_mem_wr #(
     output logic                  [    CFG.num_banks-1:0] wb_ready,
     input  gib_pkg::wb_t          [    CFG.num_banks-1:0] wb_flit,
     output logic                                          wr_pending,
+    input  logic                                          ar_free,
+    input  logic                                          aw_hold,
+    output logic                                          aw_free,
     // Write done to the banks (one shared payload, valid per bank)
     output logic                  [    CFG.num_banks-1:0] wb_done_valid,
     output gib_pkg::mem_wr_done_t                         wb_done_flit,
@@ -89,7 +95,6 @@ module gib_mem_wr #(
   logic [     BEAT_W-1:0]                     cur_beat_q;
   logic [         NB-1:0]                     sel;
   logic [     BEAT_W-1:0]                     beat;
-  logic                                       aw_free;
   logic                                       w_free;
   logic                                       aw_load;  // start: AW and W beat 0 loaded together
   logic                                       w_load;
@@ -101,7 +106,7 @@ module gib_mem_wr #(
 
   assign aw_free    = !m_awvalid || m_awready;
   assign w_free     = !m_wvalid || m_wready;
-  assign aw_load    = !cur_valid_q && wb_grant_valid && aw_free && w_free;
+  assign aw_load    = !cur_valid_q && wb_grant_valid && aw_free && w_free && ar_free && !aw_hold;
   assign w_load     = aw_load || (cur_valid_q && w_free);
   assign sel        = cur_valid_q ? cur_sel_q : wb_grant;
   assign beat       = cur_valid_q ? cur_beat_q : '0;

@@ -42,6 +42,9 @@ module gib_req_xbar #(
   localparam int unsigned PORT_SEL_W = unsigned'((NP > 1) ? $clog2(NP) : 1);
   localparam int unsigned CREDIT_W = unsigned'($clog2(CFG.bank_queue_depth + 1));
   localparam int unsigned FLIT_W = $bits(line_req_t);
+  // Credits a prefetch needs: one for itself and one kept for a demand flit (cfg_check makes the
+  // queue at least two deep).
+  localparam logic [CREDIT_W-1:0] PF_MIN_CREDITS = CREDIT_W'(unsigned'(2));
 
   if (!cfg_check(CFG)) begin : g_cfg_error
     $error("gib_req_xbar: illegal configuration");
@@ -138,7 +141,7 @@ module gib_req_xbar #(
 
     // Prefetch: only when no port's head flit targets this bank, and only with two credits
     // or more, so one bank queue entry is always left for a demand flit.
-    assign pf_credit_ok[b] = (credit_count[b] >= CREDIT_W'(2));
+    assign pf_credit_ok[b] = (credit_count[b] >= PF_MIN_CREDITS);
     assign pf_take[b] = pf_valid && (pf_bank == BANK_ID) && !(|bank_port_req[b]) && pf_credit_ok[b];
     assign bank_send[b] = credit_avail[b] && (bank_port_grant_valid[b] || pf_take[b]);
     assign bank_src_sel[b] = {pf_take[b], bank_port_grant[b] & {NP{credit_avail[b]}}};

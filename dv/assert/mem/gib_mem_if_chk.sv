@@ -7,7 +7,10 @@
 //   flight; RLAST on the line's last beat); no write ID reused before its B (B only for IDs in
 //   flight); read IDs within the MSHR range, write IDs within the victim range; at most one fill
 //   and one write done a cycle, each to the bank in its ID's upper bits; bank-side miss and
-//   writeback requests stable until taken.
+//   writeback requests stable until taken; AR and AW never valid together (so at most one
+//   master address handshake a cycle), at most one new master address (AR or AW) a cycle, and
+//   no new AR after a cycle with a bank at high water and a writeback waiting; below high water
+//   a waiting miss is taken, and its AR is new next cycle, whenever AR and AW are both free.
 // Latency, handshakes: observes only.
 module gib_mem_if_chk #(
     parameter gib_pkg::cfg_t CFG = gib_pkg::CFG_DATACENTER_NVME
@@ -25,6 +28,7 @@ module gib_mem_if_chk #(
     input gib_pkg::wb_t       [    CFG.num_banks-1:0] wb_flit,
     input logic               [    CFG.num_banks-1:0] wb_done_valid,
     input logic               [   gib_pkg::MID_W-1:0] wb_done_id,
+    input logic               [    CFG.num_banks-1:0] vb_high_water,
     // AXI4 master
     input logic                                       m_arvalid,
     input logic                                       m_arready,
@@ -202,6 +206,52 @@ module gib_mem_if_chk #(
   else $error("gib_mem_if_chk: B for ID %0d with no write outstanding", m_bid);
 
   // ---------------------------------------------------------------------------------------
+  // One master address a cycle; writes over reads past high water
+  // ---------------------------------------------------------------------------------------
+  logic ar_held_q;  // AR valid and not taken in the previous cycle
+  logic aw_held_q;
+  logic ar_new;  // an AR presented for the first time this cycle
+  logic aw_new;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ar_held_q <= 1'b0;
+      aw_held_q <= 1'b0;
+    end else begin
+      ar_held_q <= m_arvalid && !m_arready;
+      aw_held_q <= m_awvalid && !m_awready;
+    end
+  end
+
+  assign ar_new = m_arvalid && !ar_held_q;
+  assign aw_new = m_awvalid && !aw_held_q;
+
+  a_one_address :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ar_new && aw_new))
+  else $error("gib_mem_if_chk: a new AR and a new AW in one cycle");
+
+  // Stronger, the design's own rule: the slave can never take an AR and an AW in one cycle.
+  a_one_address_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) !(m_arvalid && m_awvalid))
+  else $error("gib_mem_if_chk: AR and AW valid in one cycle");
+
+  a_writes_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((|vb_high_water) && (|wb_valid)) |=> !ar_new)
+  else $error("gib_mem_if_chk: new AR while a bank was at high water and a writeback waited");
+
+  // Reads first below high water: a waiting miss is taken, and its AR is new in the next cycle,
+  // whenever neither address channel will hold an address in the next cycle.
+  logic addr_free;  // AR and AW both empty or taken in this cycle
+
+  assign addr_free = (!m_arvalid || m_arready) && (!m_awvalid || m_awready);
+
+  a_reads_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!(|vb_high_water) && (|miss_valid) && addr_free) |-> (|(miss_valid & miss_ready)) ##1 ar_new)
+  else $error("gib_mem_if_chk: a miss waited below high water with both address channels free");
+
+  // ---------------------------------------------------------------------------------------
   // Bank side
   // ---------------------------------------------------------------------------------------
   a_fill_onehot :
@@ -263,6 +313,7 @@ bind gib_mem_if gib_mem_if_chk #(
     .wb_flit      (wb_flit),
     .wb_done_valid(wb_done_valid),
     .wb_done_id   (wb_done_flit.vb_id),
+    .vb_high_water(vb_high_water),
     .m_arvalid    (m_arvalid),
     .m_arready    (m_arready),
     .m_arid       (m_arid),

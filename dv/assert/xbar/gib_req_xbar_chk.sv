@@ -4,8 +4,10 @@
 //   returned) stays within 0..CFG.bank_queue_depth, a flit is sent only with a credit, and the
 //   crossbar's credit counter agrees with the model; one-hot grants, each a subset of the
 //   requests; port and prefetch flits stay valid and stable until taken; a prefetch is taken only
-//   when no port requests its bank; a port flit taken in cycle k is in its bank's input register
-//   in cycle k+1, unchanged, and every bank flit belongs to that bank.
+//   when no port requests its bank and two credits or more are free for it (by the model); a
+//   prefetch flit has no_prefetch set, reads the whole line and carries no port, slot or strobe;
+//   a port flit taken in cycle k is in its bank's input register in cycle k+1, unchanged, and
+//   every bank flit belongs to that bank.
 // Latency, handshakes: observes only.
 module gib_req_xbar_chk #(
     parameter gib_pkg::cfg_t CFG = gib_pkg::CFG_DATACENTER_NVME
@@ -99,6 +101,21 @@ module gib_req_xbar_chk #(
     assert property (@(posedge clk) disable iff (!rst_n)
         (pf_valid && pf_ready && (pf_bank == BANK_ID)) |-> (bank_port_req[b] == '0))
     else $error("gib_req_xbar_chk: prefetch taken while a port requests bank %0d", b);
+
+    // Free credits by the model: depth minus the queue and the flit in the input register.
+    a_pf_two_credits :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (pf_valid && pf_ready && (pf_bank == BANK_ID)) |->
+        ((occ_q + OCC_W'(bank_valid[b]) + OCC_W'(2)) <= OCC_W'(DEPTH)))
+    else $error("gib_req_xbar_chk: prefetch taken with fewer than two credits for bank %0d", b);
+
+    a_pf_flit_fields :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (bank_valid[b] && (bank_flit[b].op == OP_PREFETCH)) |->
+        (bank_flit[b].no_prefetch && bank_flit[b].read_alloc && (bank_flit[b].port == '0) &&
+        (bank_flit[b].rslot == '0) && (bank_flit[b].wslot == '0) && (bank_flit[b].strb == '0) &&
+        (bank_flit[b].byte_first == '0) && (bank_flit[b].byte_last == '1)))
+    else $error("gib_req_xbar_chk: bank %0d prefetch flit with a wrong field", b);
   end
 
   for (genvar p = 0; p < NP; p++) begin : g_port
