@@ -11,3 +11,15 @@ lint_off -rule UNDRIVEN -file "*rtl/if/gib_maint_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gib_maint_if.sv"
 lint_off -rule UNDRIVEN -file "*rtl/if/gib_fill_if.sv"
 lint_off -rule UNDRIVEN -file "*rtl/if/gib_mem_wr_done_if.sv"
+lint_off -rule UNDRIVEN -file "*rtl/if/gib_bank_req_if.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gib_bank_req_if.sv"
+lint_off -rule UNDRIVEN -file "*rtl/if/gib_cfg_if.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gib_err_if.sv"
+lint_off -rule UNDRIVEN -file "*rtl/if/gib_miss_req_if.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gib_miss_req_if.sv"
+lint_off -rule UNDRIVEN -file "*rtl/if/gib_wb_if.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gib_wb_if.sv"
+lint_off -rule UNDRIVEN -file "*rtl/if/gib_rd_ret_if.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gib_rd_ret_if.sv"
+lint_off -rule UNDRIVEN -file "*rtl/if/gib_wr_done_if.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gib_wr_done_if.sv"

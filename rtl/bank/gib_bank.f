@@ -5,7 +5,14 @@ rtl/bank/gib_replay_queue.sv
 rtl/data/gib_data_array.sv
 rtl/mshr/gib_mshr_file.sv
 rtl/victim/gib_victim_buffer.sv
+rtl/bank/gib_bank_evq.sv
+rtl/bank/gib_bank_evt.sv
+rtl/bank/gib_bank_in.sv
 rtl/bank/gib_bank_rsp.sv
 rtl/bank/gib_bank_post.sv
+rtl/bank/gib_tag_select.sv
+rtl/bank/gib_tag_hazard.sv
+rtl/bank/gib_tag_exec.sv
+rtl/bank/gib_tag_event.sv
 rtl/bank/gib_tag_pipe.sv
 rtl/bank/gib_bank.sv

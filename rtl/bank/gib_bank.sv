@@ -1,15 +1,15 @@
 // gib_bank: one cache bank: input queues, tag pipeline, arrays, MSHRs, victim buffer, replay.
 //
-// Function: line requests enter a credited input queue (demand) or a prefetch queue, both
-//   CFG.bank_queue_depth deep and bypassed when empty; a credit pulse follows each removal.
-//   Pipeline T1-T4 (gib_tag_pipe), D1-D2 (gib_bank_post), D3 data write. Exclusive and atomic
-//   operations are answered plainly until the atomics and exclusives unit exists: an exclusive
-//   read is a plain read with OKAY (never EXOKAY), an exclusive write is not performed and
-//   answers OKAY (a failed exclusive), an atomic answers SLVERR on wr_done and, for
-//   AtomicLoad, AtomicSwap and AtomicCompare, SLVERR on its read return, without writing.
-//   Maintenance operations are not accepted yet (req_ready low, done_valid low); no lock is
-//   held. Error events: one a cycle, data ECC first, then tag parity or fill error, then
-//   writeback error; an event losing in the same cycle is not reported.
+// Function: line requests enter a credited demand or prefetch queue (gib_bank_in). Pipeline
+//   T1-T4 (gib_tag_pipe, with the tag array and PLRU), D1-D2 (gib_bank_post), D3 data write
+//   (gib_data_array); MSHR file, victim buffer, replay queue, response buffers (gib_bank_rsp).
+//   Exclusive and atomic operations are answered plainly until the atomics and exclusives unit
+//   exists: an exclusive read is a plain read with OKAY (never EXOKAY), an exclusive write is
+//   not performed and answers OKAY (a failed exclusive), an atomic answers SLVERR on wr_done
+//   and, for AtomicLoad, AtomicSwap and AtomicCompare, SLVERR on its read return, without
+//   writing. Maintenance operations are not accepted yet (req_ready low, done_valid low); no
+//   lock is held. Error events (data ECC, tag parity) and prefetch events queue in gib_bank_evt
+//   and leave one a cycle; memory errors are reported by the memory interface.
 // Latency: req_i.valid in cycle k -> T1 in k (empty queue) -> read hit half 0 on rd_ret_o in
 //   k+6 from the hit response buffer, half 1 in k+7. Credit pulse one cycle after removal.
 // Handshakes: req_i credited; rd_ret_o, wr_done_o, miss_o, wb_o valid/ready; fill_i,
@@ -53,11 +53,12 @@ module gib_bank #(
   localparam int unsigned Ways = CFG.num_ways;
   localparam int unsigned SetW = cfg_set_w(CFG);
   localparam int unsigned WayW = cfg_way_w(CFG);
-  localparam int unsigned EntryW = cfg_tag_entry_w(CFG);
   localparam int unsigned HitDepth = 4;  // hit read and hit write response buffers, lines
   localparam int unsigned HitCntW = $clog2(HitDepth + 1);
-  localparam int unsigned PfW = LINE_ADDR_W + PART_IDX_W + 1;
-  localparam int unsigned DirtyW = $clog2(CFG.num_ways * CFG.sets_per_bank + 1);
+  localparam int unsigned ScDepth = 4;  // scrub queue: one entry per read hit in T3-D2
+  localparam int unsigned ScCntW = $clog2(ScDepth + 1);
+  localparam int unsigned ErrDepth = 4;  // error event FIFO entries (a FIFO of four)
+  localparam int unsigned PfeDepth = 8;  // prefetch event FIFO entries
 
   if (!cfg_check(
           CFG
@@ -68,75 +69,30 @@ module gib_bank #(
   // ---------------------------------------------------------------------------------------
   // Input queues
   // ---------------------------------------------------------------------------------------
-  logic                is_pf_in;
-  logic                nq_valid;
-  line_req_t           nq_req;
-  logic                nq_pop;
-  logic                nq_empty;
-  logic                pq_valid;
-  logic      [PfW-1:0] pq_out;
-  line_req_t           pq_req;
-  logic                pq_pop;
-  logic                pq_empty;
-  logic                credit_q;
+  logic      nq_valid;
+  line_req_t nq_req;
+  logic      nq_pop;
+  logic      nq_empty;
+  logic      pq_valid;
+  line_req_t pq_req;
+  logic      pq_pop;
+  logic      pq_empty;
 
-  assign is_pf_in = (req_i.flit.op == OP_PREFETCH);
-
-  logic                                      in_q_in_ready;
-  logic [$clog2(CFG.bank_queue_depth+1)-1:0] in_q_count;
-  logic                                      in_q_full;
-  gib_fifo #(
-      .WIDTH       ($bits(line_req_t)),
-      .DEPTH       (CFG.bank_queue_depth),
-      .FALL_THROUGH(1)
-  ) u_in_q (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (req_i.valid && !is_pf_in),
-      .in_ready (in_q_in_ready),
-      .in_data  (req_i.flit),
-      .out_valid(nq_valid),
-      .out_ready(nq_pop),
-      .out_data (nq_req),
-      .count    (in_q_count),
-      .full     (in_q_full),
-      .empty    (nq_empty)
+  gib_bank_in #(
+      .CFG(CFG)
+  ) u_in (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .req_i   (req_i),
+      .nq_valid(nq_valid),
+      .nq_req  (nq_req),
+      .nq_pop  (nq_pop),
+      .nq_empty(nq_empty),
+      .pq_valid(pq_valid),
+      .pq_req  (pq_req),
+      .pq_pop  (pq_pop),
+      .pq_empty(pq_empty)
   );
-
-  logic                                      pf_q_in_ready;
-  logic [$clog2(CFG.bank_queue_depth+1)-1:0] pf_q_count;
-  logic                                      pf_q_full;
-  gib_fifo #(
-      .WIDTH       (PfW),
-      .DEPTH       (CFG.bank_queue_depth),
-      .FALL_THROUGH(1)
-  ) u_pf_q (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (req_i.valid && is_pf_in),
-      .in_ready (pf_q_in_ready),
-      .in_data  ({req_i.flit.line_addr, req_i.flit.partition, req_i.flit.insert}),
-      .out_valid(pq_valid),
-      .out_ready(pq_pop),
-      .out_data (pq_out),
-      .count    (pf_q_count),
-      .full     (pf_q_full),
-      .empty    (pq_empty)
-  );
-
-  always_comb begin
-    pq_req                                              = '0;
-    pq_req.op                                           = OP_PREFETCH;
-    pq_req.read_alloc                                   = 1'b1;
-    {pq_req.line_addr, pq_req.partition, pq_req.insert} = pq_out;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) credit_q <= 1'b0;
-    else credit_q <= nq_pop || pq_pop;
-  end
-
-  assign req_i.credit = credit_q;
 
   // ---------------------------------------------------------------------------------------
   // Interconnect between the submodules
@@ -146,22 +102,6 @@ module gib_bank #(
 
   assign way_live = pwr.way_power_en[Ways-1:0] & {Ways{!pwr.retain}};
 
-  // Tag array
-  logic                                                    ta_rd_en;
-  logic       [                 SetW-1:0]                  ta_rd_set;
-  logic       [                 Ways-1:0][     EntryW-1:0] ta_rd_entry;
-  logic       [                 Ways-1:0]                  ta_wr_en;
-  logic       [                 SetW-1:0]                  ta_wr_set;
-  logic       [                 Ways-1:0][     EntryW-1:0] ta_wr_entry;
-  // PLRU
-  logic       [                 SetW-1:0]                  pl_set;
-  logic       [                 Ways-1:0]                  pl_allow;
-  logic       [                 Ways-1:0]                  pl_invalid;
-  logic                                                    pl_found;
-  logic       [                 Ways-1:0]                  pl_victim_oh;
-  logic                                                    pl_upd_en;
-  logic       [                 WayW-1:0]                  pl_upd_way;
-  logic                                                    pl_upd_mru;
   // Replay queue
   logic                                                    rq_valid;
   logic       [             RQ_IDX_W-1:0]                  rq_idx;
@@ -190,6 +130,7 @@ module gib_bank #(
   line_req_t                                               sc_req;
   logic       [             MAX_WAYS-1:0]                  sc_way_oh;
   logic                                                    sc_pop;
+  logic       [               ScCntW-1:0]                  sc_count;
   // MSHR file
   logic       [          LINE_ADDR_W-1:0]                  mc_line;
   logic       [                 SetW-1:0]                  mc_set;
@@ -221,6 +162,7 @@ module gib_bank #(
   logic       [                 PC_W-1:0]                  mf_pc;
   logic       [           PART_IDX_W-1:0]                  mf_part;
   logic       [               TIME_W-1:0]                  mf_t_alloc;
+  logic                                                    mf_no_pf;
   logic       [            LINE_BITS-1:0]                  mf_merged;
   logic       [                      2:0]                  mf_ntgt;
   logic       [                      4:0][            9:0] mf_tgts;
@@ -256,8 +198,6 @@ module gib_bank #(
   logic       [          MAX_VICTIMS-1:0]                  vb_free;
   logic       [$clog2(MAX_VICTIMS+1)-1:0]                  vb_count;
   logic                                                    vb_sent;
-  logic                                                    vb_err_valid;
-  err_event_t                                              vb_err;
   // Data array
   logic                                                    da_rd_en;
   logic       [                 Ways-1:0]                  da_rd_way_oh;
@@ -277,6 +217,7 @@ module gib_bank #(
   // Post stages and responses
   op_t                                                     d1_op;
   line_req_t                                               t4_req;
+  logic       [               TIME_W-1:0]                  t4_now;
   logic       [                      1:0]                  post_sset;
   logic       [                      1:0][  SET_IDX_W-1:0] post_set;
   logic       [                      1:0]                  post_hr;
@@ -307,42 +248,16 @@ module gib_bank #(
   logic                                                    dirty_dec;
   logic                                                    tp_busy;
   logic                                                    post_busy;
+  logic                                                    refetch_d2;
   logic                                                    rsp_busy;
 
   // ---------------------------------------------------------------------------------------
   // Submodules
   // ---------------------------------------------------------------------------------------
-  gib_tag_array #(
-      .CFG(CFG)
-  ) u_tag_array (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .rd_en       (ta_rd_en),
-      .rd_set      (ta_rd_set),
-      .rd_entry    (ta_rd_entry),
-      .wr_en       (ta_wr_en),
-      .wr_set      (ta_wr_set),
-      .wr_entry    (ta_wr_entry),
-      .init_busy   (init_busy),
-      .retain      (pwr.retain),
-      .way_power_en(pwr.way_power_en[Ways-1:0])
-  );
-
-  gib_plru #(
-      .CFG(CFG)
-  ) u_plru (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .sel_set  (pl_set),
-      .allow    (pl_allow),
-      .invalid  (pl_invalid),
-      .found    (pl_found),
-      .victim_oh(pl_victim_oh),
-      .upd_en   (pl_upd_en),
-      .upd_set  (pl_set),
-      .upd_way  (pl_upd_way),
-      .upd_mru  (pl_upd_mru)
-  );
+  // Room for a replayed response: both hit buffers and the scrub queue (a read hit's reserve)
+  logic                                                    rsp_avail;
+  assign rsp_avail = (hr_count < HitCntW'(HitDepth)) && (hw_count < HitCntW'(HitDepth)) &&
+      (sc_count < ScCntW'(ScDepth));
 
   gib_replay_queue #(
       .CFG(CFG)
@@ -374,7 +289,7 @@ module gib_bank #(
       .vb_free       (vb_free),
       .vb_valid      (vb_valid),
       .vb_avail      (vb_avail),
-      .rsp_avail     (hr_count < HitCntW'(HitDepth) && hw_count < HitCntW'(HitDepth)),
+      .rsp_avail     (rsp_avail),
       .free_count    (rq_free_count),
       .empty         (rq_empty)
   );
@@ -382,7 +297,8 @@ module gib_bank #(
   gib_tag_pipe #(
       .CFG       (CFG),
       .BANK_INDEX(BANK_INDEX),
-      .HIT_DEPTH (HitDepth)
+      .HIT_DEPTH (HitDepth),
+      .SC_DEPTH  (ScDepth)
   ) u_tag_pipe (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -390,6 +306,8 @@ module gib_bank #(
       .init_busy        (init_busy),
       .regs             (cfg.regs),
       .way_live         (way_live),
+      .retain           (pwr.retain),
+      .way_power_en     (pwr.way_power_en[Ways-1:0]),
       .nq_valid         (nq_valid),
       .nq_req           (nq_req),
       .nq_pop           (nq_pop),
@@ -413,6 +331,7 @@ module gib_bank #(
       .sc_req           (sc_req),
       .sc_way_oh        (sc_way_oh),
       .sc_pop           (sc_pop),
+      .sc_count         (sc_count),
       .rqw_valid        (rqw_valid),
       .rqw_has_entry    (rqw_has_entry),
       .rqw_idx          (rqw_idx),
@@ -427,20 +346,6 @@ module gib_bank #(
       .rqc_excl_idx     (rqc_excl_idx),
       .rqc_hit          (rqc_hit),
       .rqc_idx          (rqc_idx),
-      .ta_rd_en         (ta_rd_en),
-      .ta_rd_set        (ta_rd_set),
-      .ta_rd_entry      (ta_rd_entry),
-      .ta_wr_en         (ta_wr_en),
-      .ta_wr_set        (ta_wr_set),
-      .ta_wr_entry      (ta_wr_entry),
-      .pl_set           (pl_set),
-      .pl_allow         (pl_allow),
-      .pl_invalid       (pl_invalid),
-      .pl_found         (pl_found),
-      .pl_victim_oh     (pl_victim_oh),
-      .pl_upd_en        (pl_upd_en),
-      .pl_upd_way       (pl_upd_way),
-      .pl_upd_mru       (pl_upd_mru),
       .mc_line          (mc_line),
       .mc_set           (mc_set),
       .mc_hit           (mc_hit),
@@ -471,6 +376,7 @@ module gib_bank #(
       .mf_pc            (mf_pc),
       .mf_part          (mf_part),
       .mf_t_alloc       (mf_t_alloc),
+      .mf_no_pf         (mf_no_pf),
       .mf_merged        (mf_merged),
       .vc_line          (vc_line),
       .vc_hit           (vc_hit),
@@ -492,6 +398,7 @@ module gib_bank #(
       .lock_line        ('0),
       .d1_op            (d1_op),
       .t4_req           (t4_req),
+      .t4_now           (t4_now),
       .pfe_valid        (pfe_valid),
       .pfe              (pfe),
       .pfe_useless_valid(pfe_useless_valid),
@@ -525,6 +432,7 @@ module gib_bank #(
       .mb_rd_en     (mb_rd_en),
       .mb_rd_mshr   (mb_rd_mshr),
       .t4_req       (t4_req),
+      .t4_now       (t4_now),
       .t4_set       (SetW'(d1_op.set)),
       .ma_en        (ma_en),
       .ma_install   (ma_install),
@@ -551,6 +459,7 @@ module gib_bank #(
       .mf_pc        (mf_pc),
       .mf_part      (mf_part),
       .mf_t_alloc   (mf_t_alloc),
+      .mf_no_pf     (mf_no_pf),
       .mf_merged    (mf_merged),
       .mf_ntgt      (mf_ntgt),
       .mf_tgts      (mf_tgts),
@@ -591,8 +500,6 @@ module gib_bank #(
       .free_vec   (vb_free),
       .count      (vb_count),
       .wb_sent    (vb_sent),
-      .err_valid  (vb_err_valid),
-      .err        (vb_err),
       .retain     (pwr.retain)
   );
 
@@ -622,7 +529,8 @@ module gib_bank #(
 
   gib_bank_post #(
       .CFG       (CFG),
-      .BANK_INDEX(BANK_INDEX)
+      .BANK_INDEX(BANK_INDEX),
+      .SC_DEPTH  (ScDepth)
   ) u_post (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -659,8 +567,10 @@ module gib_bank #(
       .sc_req     (sc_req),
       .sc_way_oh  (sc_way_oh),
       .sc_pop     (sc_pop),
+      .sc_count   (sc_count),
       .err_valid  (ecc_err_valid),
       .err        (ecc_err),
+      .refetch_d2 (refetch_d2),
       .busy       (post_busy)
   );
 
@@ -702,89 +612,47 @@ module gib_bank #(
   // ---------------------------------------------------------------------------------------
   // Events, power status, maintenance
   // ---------------------------------------------------------------------------------------
-  logic                    pfe_valid_q;
-  pf_event_t               pfe_q;
-  logic                    useless_pend_q;
-  pf_event_t               useless_q;
-  logic                    err_valid_q;
-  err_event_t              err_q;
-  bank_perf_t              perf_q;
-  logic       [DirtyW-1:0] dirty_cnt_q;
-  logic                    idle_q;
+  logic evt_empty;
+  logic idle_q;
 
-  // One prefetch event a cycle: the T4 event first, a useless-eviction event when T4 has none
-  // (a second useless event while one is pending replaces it)
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pfe_valid_q    <= 1'b0;
-      useless_pend_q <= 1'b0;
-    end else begin
-      pfe_valid_q <= pfe_valid || useless_pend_q || pfe_useless_valid;
-      if (pfe_useless_valid && pfe_valid) useless_pend_q <= 1'b1;
-      else if (!pfe_valid) useless_pend_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pfe_valid) pfe_q <= pfe;
-    else if (useless_pend_q) pfe_q <= useless_q;
-    else if (pfe_useless_valid) pfe_q <= pfe_useless;
-    if (pfe_useless_valid && pfe_valid) useless_q <= pfe_useless;
-  end
-
-  assign pf_event_o.valid = pfe_valid_q;
-  assign pf_event_o.flit  = pfe_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      err_valid_q <= 1'b0;
-    end else begin
-      err_valid_q <= ecc_err_valid || tp_err_valid || vb_err_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ecc_err_valid) err_q <= ecc_err;
-    else if (tp_err_valid) err_q <= tp_err;
-    else if (vb_err_valid) err_q <= vb_err;
-  end
-
-  assign err_o.valid = err_valid_q;
-  assign err_o.flit  = err_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      perf_q <= '0;
-    end else begin
-      perf_q           <= tp_perf;
-      perf_q.writeback <= vb_sent;
-    end
-  end
-
-  assign perf_o.ev = perf_q;
-
-  // Dirty lines held in the tag arrays (victims in the buffer are no longer counted)
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      dirty_cnt_q <= '0;
-    end else if (dirty_inc && !dirty_dec) begin
-      dirty_cnt_q <= dirty_cnt_q + DirtyW'(1'b1);
-    end else if (dirty_dec && !dirty_inc && dirty_cnt_q != '0) begin
-      dirty_cnt_q <= dirty_cnt_q - DirtyW'(1'b1);
-    end
-  end
+  gib_bank_evt #(
+      .CFG      (CFG),
+      .PFE_DEPTH(PfeDepth),
+      .ERR_DEPTH(ErrDepth)
+  ) u_evt (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .pfe_valid        (pfe_valid),
+      .pfe              (pfe),
+      .pfe_useless_valid(pfe_useless_valid),
+      .pfe_useless      (pfe_useless),
+      .tp_err_valid     (tp_err_valid),
+      .tp_err           (tp_err),
+      .tp_perf          (tp_perf),
+      .dirty_inc        (dirty_inc),
+      .dirty_dec        (dirty_dec),
+      .ecc_err_valid    (ecc_err_valid),
+      .ecc_err          (ecc_err),
+      .wb_sent          (vb_sent),
+      .hit_cancel       (refetch_d2),
+      .pf_event_o       (pf_event_o),
+      .err_o            (err_o),
+      .perf_o           (perf_o),
+      .clean            (pwr.clean),
+      .empty            (evt_empty)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       idle_q <= 1'b0;
     end else begin
       idle_q <= nq_empty && pq_empty && !req_i.valid && !tp_busy && !post_busy && rq_empty &&
-          (mshr_valid == '0) && !fq_valid && (vb_count == '0) && !rsp_busy && !init_busy;
+          (mshr_valid == '0) && !fq_valid && (vb_count == '0) && !rsp_busy && !init_busy &&
+          evt_empty;
     end
   end
 
   assign pwr.idle           = idle_q;
-  assign pwr.clean          = (dirty_cnt_q == '0);
   assign pwr.init_busy      = init_busy;
 
   assign maint_i.req_ready  = 1'b0;
@@ -792,12 +660,7 @@ module gib_bank #(
   assign maint_i.done       = '0;
 
   logic unused;
-  assign unused = ^{maint_i.req_valid, maint_i.req, fq_overflow, da_ram_ce, da_ram_we,
-                    mf_idx, sc_kind};
-
-  // Status outputs of common cells that this module does not need
-  logic unused_cell_outputs;
-  assign unused_cell_outputs = ^{pf_q_in_ready, pf_q_count, pf_q_full, in_q_in_ready, in_q_count,
-      in_q_full};
+  // fq_overflow and da_ram_* are observed by the bound checkers
+  assign unused = ^{maint_i.req_valid, maint_i.req, fq_overflow, da_ram_ce, da_ram_we, mf_idx};
 
 endmodule

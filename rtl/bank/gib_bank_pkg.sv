@@ -1,7 +1,8 @@
 // gib_bank_pkg: encodings shared by the submodules of one cache bank.
 //
-// Function: pipeline source and action codes of the tag pipeline, replay wait conditions and
-//   the largest sizes the bank's own indices are declared with.
+// Function: pipeline source and action codes of the tag pipeline, replay wait conditions, the
+//   operation record carried from T1 to D2 with its helpers, and the largest sizes the bank's
+//   own indices are declared with.
 // Latency, handshakes: none (definitions only).
 package gib_bank_pkg;
 
@@ -43,7 +44,8 @@ package gib_bank_pkg;
     WAIT_VB       = 3'd3,  // until victim entry wait_idx is freed (its write response)
     WAIT_VB_ANY   = 3'd4,  // until a victim entry is free
     WAIT_ENTRY    = 3'd5,  // until replay entry wait_idx (older, same line) leaves the queue
-    WAIT_RSP      = 3'd6   // until the hit response buffers have room
+    WAIT_RSP      = 3'd6,  // until the hit response buffers have room
+    WAIT_FILL     = 3'd7   // until any MSHR is released (a way reservation ends)
   } wait_e;
 
   // Kind of a pending scrub operation
@@ -80,5 +82,20 @@ package gib_bank_pkg;
     logic [gib_pkg::VB_IDX_W-1:0]   vb_idx;
     logic                           st;         // data array write staged at D2
   } op_t;
+
+  // A lookup source: reads the tags to find the line (a new request, a prefetch or a refetch)
+  function automatic logic src_is_lookup(src_e s);
+    return (s == SRC_NEW) || (s == SRC_PF) || (s == SRC_REFETCH);
+  endfunction
+
+  // The operation turned into a replay with wait condition w on index i
+  function automatic op_t op_replay(op_t o, wait_e w, logic [WAIT_IDX_W-1:0] i);
+    op_t r;
+    r           = o;
+    r.act       = ACT_REPLAY;
+    r.wait_kind = w;
+    r.wait_idx  = i;
+    return r;
+  endfunction
 
 endpackage

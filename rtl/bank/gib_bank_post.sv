@@ -1,22 +1,23 @@
 // gib_bank_post: stages D1 and D2 of one bank, after the tag pipeline.
 //
 // Function: D1 waits for the data RAM output and syndrome (in gib_data_array). D2 takes the
-//   corrected line: a read hit's response goes to the hit read buffer (SLVERR on each 128-bit
-//   granule holding an uncorrectable word), write hits, full-line writes, exclusive writes and
-//   atomics push their write response, dirty victims go to the victim buffer with their
-//   poison bits, and the data array write for D3 is staged (merged with the read line by strobe
-//   for a partial write or a scrub). ECC results leave as one error event per line (the first
-//   uncorrectable word, else the first corrected word; not again for the scrub). A read hit with a correctable word, or
-//   an uncorrectable word in a dirty line, leaves a scrub (rewrite) in the scrub register; an
+//   corrected line: read hits push their response (SLVERR on each 128-bit granule holding an
+//   uncorrectable word); write hits (SLVERR for a partial write into an uncorrectable word),
+//   full-line writes, exclusive writes and atomics push their write response; dirty victims go
+//   to the victim buffer with their poison bits; the D3 data write is staged (merged by strobe
+//   for a partial write or a scrub). One ECC event per line: the first uncorrectable word, else
+//   the first corrected word (not again for the scrub). A read hit with a correctable word, or
+//   an uncorrectable word in a dirty line, leaves a scrub (rewrite) in the scrub queue; an
 //   uncorrectable word in a clean line leaves a refetch there instead of a response (the read
-//   re-enters, invalidates the way and misses). With the scrub register busy the scrub is
-//   skipped (the next read finds the error again) and a clean line's read returns SLVERR.
+//   re-enters, invalidates the way and misses). Each read hit in flight has a scrub queue
+//   entry reserved at T3 (SC_DEPTH entries), so neither is ever skipped.
 // Latency: T4 in cycle k, D1 in k+1, D2 in k+2 (responses registered in the buffers at k+2).
 // Handshakes: none; response buffer room was reserved at T3.
 module gib_bank_post #(
     parameter string         CONFIG     = "datacenter_nvme",
     parameter gib_pkg::cfg_t CFG        = gib_pkg::cfg_by_name(CONFIG),
-    parameter int unsigned   BANK_INDEX = 0
+    parameter int unsigned   BANK_INDEX = 0,
+    parameter int unsigned   SC_DEPTH   = 4
 ) (
     // Clock and reset
     input logic clk,
@@ -54,16 +55,18 @@ module gib_bank_post #(
     output logic [gib_pkg::VB_IDX_W-1:0] vd_idx,
     output logic [gib_pkg::LINE_BITS-1:0] vd_data,
     output logic [gib_pkg::WORDS_PER_LINE-1:0] vd_poison,
-    // Scrub register (to T1)
+    // Scrub queue (to T1)
     output logic sc_valid,
     output gib_bank_pkg::scrub_e sc_kind,
     output gib_pkg::line_req_t sc_req,
     output logic [gib_pkg::MAX_WAYS-1:0] sc_way_oh,
     input logic sc_pop,
+    output logic [$clog2(SC_DEPTH+1)-1:0] sc_count,
     // ECC error event
     output logic err_valid,
     output gib_pkg::err_event_t err,
-    // Status
+    // Status: a read sent back as a refetch at D2 (its T4 hit pulse is withdrawn)
+    output logic refetch_d2,
     output logic busy
 );
 
@@ -123,6 +126,7 @@ module gib_bank_post #(
   logic [2:0] sgl_word;
   logic [3:0][AXI_RESP_W-1:0] rd_resp;
   logic is_atomic2;
+  logic wr_poison;
   logic refetch;
   logic rewrite;
 
@@ -148,10 +152,19 @@ module gib_bank_post #(
   end
 
   assign is_atomic2 = (d2.req.op == OP_ATOMIC);
+
+  // A partial write with bytes in an uncorrectable word: SLVERR, nothing written into the word
+  always_comb begin
+    wr_poison = 1'b0;
+    for (int unsigned i = 0; i < WORDS_PER_LINE; i++) begin
+      if (da_double[i] && (|d2.req.strb[i*8+:8]) && !(&d2.req.strb[i*8+:8])) wr_poison = 1'b1;
+    end
+    wr_poison = wr_poison && rd2 && d2.act == ACT_HIT_WRITE;
+  end
   // A clean line with an uncorrectable word is re-read from memory instead of answered
   assign refetch = d2.valid && d2.act == ACT_HIT_READ && any_double && !d2.dirty &&
-      d2.src == SRC_NEW && !sc_valid;
-  assign rewrite = d2.valid && d2.act == ACT_HIT_READ && !refetch && !sc_valid &&
+      d2.src == SRC_NEW;
+  assign rewrite = d2.valid && d2.act == ACT_HIT_READ && !refetch &&
       (any_single || (any_double && d2.dirty && !all_poisoned));
 
   always_comb begin
@@ -194,7 +207,7 @@ module gib_bank_post #(
     hw_push = d2.valid && d2.hw;
     hw_port = d2.req.port;
     hw_slot = d2.req.wslot;
-    hw_resp = (d2.act == ACT_RESP && is_atomic2) ? RESP_SLVERR : RESP_OKAY;
+    hw_resp = ((d2.act == ACT_RESP && is_atomic2) || wr_poison) ? RESP_SLVERR : RESP_OKAY;
   end
 
   assign vd_en     = d2.valid && d2.vb_wr;
@@ -210,35 +223,62 @@ module gib_bank_post #(
   assign st_strb   = (d2.act == ACT_SCRUB) ? '0 : d2.req.strb;
 
   // ---------------------------------------------------------------------------------------
-  // Scrub register
+  // Scrub queue: rewrites and refetches, in order, with room reserved at T3
   // ---------------------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sc_valid <= 1'b0;
-    end else if (refetch || rewrite) begin
-      sc_valid <= 1'b1;
-    end else if (sc_pop) begin
-      sc_valid <= 1'b0;
+  typedef logic [MAX_WAYS-1:0] way_mask_t;
+  localparam int unsigned ScW = $bits(scrub_e) + $bits(line_req_t) + $bits(way_mask_t);
+
+  logic                sc_push;
+  scrub_e              sc_in_kind;
+  line_req_t           sc_in_req;
+  logic      [ScW-1:0] sc_out;
+  logic                sc_in_ready;
+  logic                sc_full;
+  logic                sc_empty;
+
+  assign sc_push = refetch || rewrite;
+
+  // A refetch re-enters as the original read; a rewrite as a read of the line with no bytes
+  always_comb begin
+    sc_in_kind     = refetch ? SCRUB_REFETCH : SCRUB_REWRITE;
+    sc_in_req      = d2.req;
+    sc_in_req.data = '0;
+    if (!refetch) begin
+      sc_in_req.op   = OP_READ;
+      sc_in_req.strb = '0;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (refetch || rewrite) begin
-      sc_kind   <= refetch ? SCRUB_REFETCH : SCRUB_REWRITE;
-      sc_req    <= d2.req;
-      sc_way_oh <= d2.way_oh;
-      if (!refetch) begin
-        sc_req.op   <= OP_READ;
-        sc_req.strb <= '0;
-      end
-      sc_req.data <= '0;
-    end
-  end
+  gib_fifo #(
+      .WIDTH       (ScW),
+      .DEPTH       (SC_DEPTH),
+      .FALL_THROUGH(0)
+  ) u_sc_q (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (sc_push),
+      .in_ready (sc_in_ready),
+      .in_data  ({sc_in_kind, sc_in_req, d2.way_oh}),
+      .out_valid(sc_valid),
+      .out_ready(sc_pop),
+      .out_data (sc_out),
+      .count    (sc_count),
+      .full     (sc_full),
+      .empty    (sc_empty)
+  );
 
-  assign busy = d1.valid || d2.valid || sc_valid;
+  assign {sc_kind, sc_req, sc_way_oh} = sc_out;
+
+  assign refetch_d2                   = refetch;
+  assign busy                         = d1.valid || d2.valid || sc_valid;
 
   // Stage fields used only before D1
   logic unused;
   assign unused = ^{d2};
+
+  // Status outputs of common cells that this module does not need (room is reserved at T3;
+  // the post checker asserts that a push always finds it)
+  logic unused_cell_outputs;
+  assign unused_cell_outputs = ^{sc_in_ready, sc_full, sc_empty};
 
 endmodule

@@ -6,9 +6,10 @@
 //   went ahead. Per-line order: a request to a line that has a tail entry here joins behind it
 //   (WAIT_ENTRY on that entry), so requests to one line leave in arrival order. A waiting entry
 //   becomes ready when its condition clears (MSHR or victim entry released, now or one cycle
-//   before, or already invalid; any MSHR or victim entry free; response room; predecessor
-//   freed). Ready entries re-enter T1 lowest index first; an issued entry stays allocated
-//   (in flight) until T4 frees or re-waits it.
+//   before, or already invalid; any MSHR or victim entry free; any MSHR released; response
+//   room; predecessor freed). Ready entries re-enter T1 oldest first (age matrix: the order in
+//   which entries were written as new entries); an issued entry stays allocated (in flight)
+//   until T4 frees or re-waits it, and keeps its age.
 // Latency: an entry written at T4 is ready at the earliest in the next cycle.
 // Handshakes: out_valid/out_ready (out_ready = T1 took the entry). The tag pipeline admits a
 //   new request only while free_count covers every request in flight without an entry.
@@ -93,6 +94,8 @@ module gib_replay_queue #(
   logic [IdxW-1:0] cam_e;
   logic [IdxW-1:0] free_e;
   logic issue_found;
+  logic [Depth-1:0][Depth-1:0] older_q;  // older_q[e][f]: entry f was written before entry e
+  logic [Depth-1:0] oldest_ready;
 
   // Release pulses of the previous cycle: a T3 check saw the entry valid one cycle before T4
   always_ff @(posedge clk) begin
@@ -120,6 +123,7 @@ module gib_replay_queue #(
       WAIT_VB_ANY: r = vb_avail;
       WAIT_ENTRY: r = freed[IdxW'(i)];
       WAIT_RSP: r = rsp_avail;
+      WAIT_FILL: r = (|mshr_release) || (|mshr_release_q) || (mshr_valid == '0);
       default: r = 1'b1;
     endcase
     return r;
@@ -145,10 +149,17 @@ module gib_replay_queue #(
       .onehot(alloc_oh)
   );
 
+  // The oldest ready entry: no other ready entry is older (at most one bit set)
+  always_comb begin
+    for (int unsigned e = 0; e < Depth; e++) begin
+      oldest_ready[e] = ready_vec[e] && ((ready_vec & older_q[e]) == '0);
+    end
+  end
+
   gib_prio_enc #(
       .N(Depth)
   ) u_issue (
-      .in    (ready_vec),
+      .in    (oldest_ready),
       .found (issue_found),
       .idx   (issue_idx),
       .onehot(issue_oh)
@@ -200,6 +211,21 @@ module gib_replay_queue #(
         if (!wr_has_entry) tail_q[new_idx] <= 1'b1;
         // The predecessor a new request joins is no longer the tail of its line
         if (!wr_has_entry && wr_wait == WAIT_ENTRY) tail_q[IdxW'(wr_wait_idx)] <= 1'b0;
+      end
+    end
+  end
+
+  // Age matrix: a new entry is younger than every entry in use; its column is cleared so that
+  // no entry counts it as older
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      older_q <= '0;
+    end else if (wr_valid && !wr_has_entry) begin
+      for (int unsigned e = 0; e < Depth; e++) begin
+        older_q[e][alloc_idx] <= 1'b0;
+      end
+      for (int unsigned f = 0; f < Depth; f++) begin
+        if (IdxW'(f) != alloc_idx) older_q[alloc_idx][f] <= !free_vec[f];
       end
     end
   end

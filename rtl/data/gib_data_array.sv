@@ -6,8 +6,8 @@
 //   Write: staged in D2 (st_*), written in D3 from registers. st_merge: the new line is the D2
 //   read line (corrected) with the bytes of st_strb replaced by st_data (read-modify-write, a
 //   scrub when st_strb is zero); otherwise st_data is the whole line. Every word is re-encoded;
-//   a word that was uncorrectable and is not wholly overwritten is stored poisoned (check bits
-//   XOR gib_pkg::ECC_POISON_MASK), so a write covering the whole word clears poison.
+//   a word that was uncorrectable and is not wholly overwritten keeps its old contents and is
+//   stored poisoned (check bits XOR ECC_POISON_MASK); a write of the whole word clears poison.
 // Latency: read at T4 (cycle k), syndrome registered at k+1, corrected data in k+2; a write
 //   staged in cycle j is in the RAM after cycle j+1.
 // Handshakes: none. The tag pipeline never reads (T4) in a cycle with a D3 write.
@@ -115,10 +115,18 @@ module gib_data_array #(
   assign rd_data     = cor_data;
   assign rd_syndrome = syn_d2;
 
-  // D2: merge by strobe, encode, poison what stays uncorrectable
+  // D2: merge by strobe, encode, poison what stays uncorrectable. A partial write into an
+  // uncorrectable word writes nothing into it (errors chapter, error table): the word keeps its
+  // uncorrected contents and is stored poisoned; a write of all its bytes replaces it.
   always_comb begin
     for (int unsigned b = 0; b < LINE_BYTES; b++) begin
-      new_data[b/8][(b%8)*8+:8] = (!st_merge || st_strb[b]) ? st_data[b*8+:8] : cor_data[b*8+:8];
+      if (st_merge && rd_double[b/8] && !(&st_strb[(b/8)*8+:8])) begin
+        new_data[b/8][(b%8)*8+:8] = cor_data[b*8+:8];
+      end else if (!st_merge || st_strb[b]) begin
+        new_data[b/8][(b%8)*8+:8] = st_data[b*8+:8];
+      end else begin
+        new_data[b/8][(b%8)*8+:8] = cor_data[b*8+:8];
+      end
     end
   end
 

@@ -8,7 +8,7 @@
 //   responses: the MSHR is released at the fill's T4 while its slot stays with the fill
 //   response buffer until the last target has been answered. Lookup (T3): line match, state
 //   of the match, victim ways reserved in a set. Allocation, merge and fill at T4. Miss
-//   requests leave in allocation order; the issue time is stamped at the handshake. A fill is
+//   requests leave in allocation order; the issue time is stamped at allocation. A fill is
 //   captured into a four-entry queue at once (the entry is marked filling, so no target merges
 //   after it) and its measured latency (now - issue time) computed.
 // Latency: lookup combinational; merge buffer read data the cycle after mb_rd_en; fill data at
@@ -23,6 +23,7 @@ module gib_mshr_file #(
     input logic clk,
     input logic rst_n,
     input logic [gib_pkg::TIME_W-1:0] now,
+    input logic [gib_pkg::TIME_W-1:0] t4_now,  // now at the T3 of the T4 request
     // Lookup (T3)
     input logic [gib_pkg::LINE_ADDR_W-1:0] mc_line,
     input logic [gib_pkg::cfg_set_w(CFG)-1:0] mc_set,
@@ -68,6 +69,7 @@ module gib_mshr_file #(
     output logic [gib_pkg::PC_W-1:0] mf_pc,
     output logic [gib_pkg::PART_IDX_W-1:0] mf_part,
     output logic [gib_pkg::TIME_W-1:0] mf_t_alloc,
+    output logic mf_no_pf,
     output logic [gib_pkg::LINE_BITS-1:0] mf_merged,
     output logic [2:0] mf_ntgt,
     output logic [4:0][9:0] mf_tgts,  // {write, port[2:0], slot[5:0]}
@@ -108,41 +110,42 @@ module gib_mshr_file #(
 
   typedef logic [9:0] tgt_t;
 
-  logic    [        N-1:0]                  valid_q;
-  logic    [        N-1:0]                  filling_q;
-  logic    [        N-1:0]                  install_q;
-  logic    [        N-1:0]                  pf_q;
-  insert_e [        N-1:0]                  insert_q;
-  logic    [        N-1:0][LINE_ADDR_W-1:0] line_q;
-  logic    [        N-1:0][       SetW-1:0] set_q;
-  logic    [        N-1:0][       WayW-1:0] way_q;
-  logic    [        N-1:0][       PC_W-1:0] pc_q;
-  logic    [        N-1:0][ PART_IDX_W-1:0] part_q;
-  logic    [        N-1:0][     TIME_W-1:0] t_alloc_q;
-  logic    [        N-1:0][     TIME_W-1:0] t_issue_q;
-  logic    [        N-1:0][      SlotW-1:0] slot_q;
-  logic    [        N-1:0][            2:0] ntgt_q;
-  tgt_t    [        N-1:0][       NTgt-1:0] tgt_q;
-  logic    [        N-1:0][ LINE_BYTES-1:0] mask_q;
-  logic    [    NSlot-1:0]                  slot_busy_q;
+  logic [N-1:0] valid_q;
+  logic [N-1:0] filling_q;
+  logic [N-1:0] install_q;
+  logic [N-1:0] pf_q;
+  logic [N-1:0] np_q;  // no-prefetch hint of the demand that trains on the fill
+  insert_e [N-1:0] insert_q;
+  logic [N-1:0][LINE_ADDR_W-1:0] line_q;
+  logic [N-1:0][SetW-1:0] set_q;
+  logic [N-1:0][WayW-1:0] way_q;
+  logic [N-1:0][PC_W-1:0] pc_q;
+  logic [N-1:0][PART_IDX_W-1:0] part_q;
+  logic [N-1:0][TIME_W-1:0] t_alloc_q;
+  logic [N-1:0][TIME_W-1:0] t_issue_q;
+  logic [N-1:0][SlotW-1:0] slot_q;
+  logic [N-1:0][2:0] ntgt_q;
+  tgt_t [N-1:0][NTgt-1:0] tgt_q;
+  logic [N-1:0][LINE_BYTES-1:0] mask_q;
+  logic [NSlot-1:0] slot_busy_q;
 
-  logic    [        N-1:0]                  match;
-  logic    [        N-1:0]                  free_vec;
-  logic    [        N-1:0]                  alloc_oh;
-  logic    [     IdxW-1:0]                  alloc_idx;
-  logic    [    NSlot-1:0]                  slot_free_vec;
-  logic    [    SlotW-1:0]                  alloc_slot;
-  logic                                     slot_found;
-  tgt_t                                     t4_tgt;
-  logic                                     t4_is_wr;
-  logic    [LINE_BITS-1:0]                  mb_rdata;
-  logic    [LINE_BITS-1:0]                  mb_wdata;
-  logic                                     mb_we;
-  logic    [    SlotW-1:0]                  mb_waddr;
-  logic                                     mb_re;
-  logic    [    SlotW-1:0]                  mb_raddr;
-  logic    [     IdxW-1:0]                  mm_e;
-  logic    [     IdxW-1:0]                  mf_e;
+  logic [N-1:0] match;
+  logic [N-1:0] free_vec;
+  logic [N-1:0] alloc_oh;
+  logic [IdxW-1:0] alloc_idx;
+  logic [NSlot-1:0] slot_free_vec;
+  logic [SlotW-1:0] alloc_slot;
+  logic slot_found;
+  tgt_t t4_tgt;
+  logic t4_is_wr;
+  logic [LINE_BITS-1:0] mb_rdata;
+  logic [LINE_BITS-1:0] mb_wdata;
+  logic mb_we;
+  logic [SlotW-1:0] mb_waddr;
+  logic mb_re;
+  logic [SlotW-1:0] mb_raddr;
+  logic [IdxW-1:0] mm_e;
+  logic [IdxW-1:0] mf_e;
 
   assign mm_e = mm_idx[IdxW-1:0];
   assign mf_e = mf_idx[IdxW-1:0];
@@ -216,8 +219,6 @@ module gib_mshr_file #(
 
   logic            fill_take;
   logic [IdxW-1:0] fill_e;
-  logic            miss_take;
-  logic [IdxW-1:0] miss_e;
 
   assign fill_take = fill_i.valid;
   assign fill_e    = fill_i.flit.mshr_id[IdxW-1:0];
@@ -243,14 +244,15 @@ module gib_mshr_file #(
     if (ma_en) begin
       install_q[alloc_idx] <= ma_install;
       pf_q[alloc_idx]      <= (t4_req.op == OP_PREFETCH);
+      np_q[alloc_idx]      <= t4_req.no_prefetch;
       insert_q[alloc_idx]  <= t4_req.insert;
       line_q[alloc_idx]    <= t4_req.line_addr;
       set_q[alloc_idx]     <= t4_set;
       way_q[alloc_idx]     <= ma_way;
       pc_q[alloc_idx]      <= t4_req.pc;
       part_q[alloc_idx]    <= t4_req.partition;
-      t_alloc_q[alloc_idx] <= now;
-      t_issue_q[alloc_idx] <= now;
+      t_alloc_q[alloc_idx] <= t4_now;
+      t_issue_q[alloc_idx] <= now;  // issue stamp: now at allocation
       slot_q[alloc_idx]    <= alloc_slot;
       // A prefetch has no target; a demand primary is target 0
       ntgt_q[alloc_idx]    <= (t4_req.op == OP_PREFETCH) ? 3'd0 : 3'd1;
@@ -261,10 +263,16 @@ module gib_mshr_file #(
       tgt_q[mm_e][ntgt_q[mm_e]] <= t4_tgt;
       ntgt_q[mm_e]              <= ntgt_q[mm_e] + 3'd1;
       if (t4_is_wr) mask_q[mm_e] <= mask_q[mm_e] | t4_req.strb;
-      // A demand target turns a prefetch into a demand miss (installed at MRU, not prefetched)
+      // A demand target turns a prefetch into a demand miss (installed at MRU, not prefetched);
+      // the fill then trains with the merging demand's PC, partition, time and hint
       pf_q[mm_e] <= 1'b0;
+      if (pf_q[mm_e]) begin
+        np_q[mm_e]      <= t4_req.no_prefetch;
+        pc_q[mm_e]      <= t4_req.pc;
+        part_q[mm_e]    <= t4_req.partition;
+        t_alloc_q[mm_e] <= t4_now;
+      end
     end
-    if (miss_take) t_issue_q[miss_e] <= now;
   end
 
   // Data slots: taken at allocation, freed after the fill (no targets) or by the response
@@ -401,6 +409,7 @@ module gib_mshr_file #(
   assign mf_pc      = pc_q[mf_e];
   assign mf_part    = part_q[mf_e];
   assign mf_t_alloc = t_alloc_q[mf_e];
+  assign mf_no_pf   = np_q[mf_e];
   assign mf_ntgt    = ntgt_q[mf_e];
   assign mf_slot    = 6'(slot_q[mf_e]);
   always_comb begin
@@ -437,8 +446,6 @@ module gib_mshr_file #(
       .empty    (issue_q_empty)
   );
 
-  assign miss_take             = miss_o.valid && miss_o.ready;
-  assign miss_e                = iq_out;
   assign miss_o.flit.mshr_id   = BankBase | MID_W'(iq_out);
   assign miss_o.flit.line_addr = line_q[iq_out];
 

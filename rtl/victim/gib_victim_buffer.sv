@@ -4,8 +4,9 @@
 //   receives the corrected line and its poison bits (one per 64-bit word) at D2, then queues for
 //   wb_o in order of arrival; line data is kept in a gib_ram_1r1w. The writeback is read from
 //   the RAM into an output register and offered on wb_o until taken; the entry stays allocated,
-//   and matches lookups (cam_*), until wb_done_i returns for it. A write error response is
-//   reported (ERR_MEM_WRITE). high_water is registered: occupancy >= CFG.victim_high_water.
+//   and matches lookups (cam_*), until wb_done_i returns for it, whatever its response (the
+//   memory interface reports ERR_MEM_WRITE). high_water is registered: occupancy >=
+//   CFG.victim_high_water.
 // Latency: D2 data in cycle j -> wb_o.valid at the earliest in cycle j+3.
 // Handshakes: wb_o valid/ready (flit stable while valid); wb_done_i valid only.
 module gib_victim_buffer #(
@@ -39,8 +40,6 @@ module gib_victim_buffer #(
     output logic                  [          gib_pkg::MAX_VICTIMS-1:0] free_vec,
     output logic                  [$clog2(gib_pkg::MAX_VICTIMS+1)-1:0] count,
     output logic                                                       wb_sent,
-    output logic                                                       err_valid,
-    output gib_pkg::err_event_t                                        err,
     // Power control of the line RAM
     input  logic                                                       retain
 );
@@ -240,16 +239,9 @@ module gib_victim_buffer #(
     end
   end
 
-  always_comb begin
-    err_valid     = done_take && (wb_done_i.flit.resp != RESP_OKAY);
-    err           = '0;
-    err.kind      = ERR_MEM_WRITE;
-    err.bank      = BANK_IDX_W'(BANK_INDEX);
-    err.line_addr = line_q[done_e];
-  end
-
   logic unused;
-  assign unused = ^{wb_done_i.flit.vb_id, data_idx};
+  // A write error response frees the entry like OKAY; the memory interface reports the error
+  assign unused = ^{wb_done_i.flit.vb_id, wb_done_i.flit.resp, data_idx};
 
   // Status outputs of common cells that this module does not need
   logic unused_cell_outputs;

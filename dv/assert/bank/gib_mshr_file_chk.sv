@@ -6,8 +6,9 @@
 //   not filling when T3 looked it up (a fill arriving between T3 and T4 still takes the merge:
 //   its merge buffer read is at its own T3, at least three cycles after its arrival); a fill
 //   arrives only for a valid entry not yet filling, with this bank's ID; the fill queue never
-//   overflows; a fill at T4 names a filling entry; miss requests hold
-//   valid and payload until taken.
+//   overflows; a fill at T4 names a filling entry; a prefetch allocates only while more entries
+//   are free than the demand reserve; no entry holds more than 1 + CFG.mshr_secondaries
+//   targets; miss requests hold valid and payload until taken.
 // Latency, handshakes: observes only.
 module gib_mshr_file_chk #(
     parameter string         CONFIG     = "datacenter_nvme",
@@ -43,6 +44,7 @@ module gib_mshr_file_chk #(
 
   logic                          dup_line;
   logic                          t4_line_held;
+  logic                          tgt_over;
   logic [CFG.mshrs_per_bank-1:0] filling_t3;  // filling flags as T3 saw them
 
   always_ff @(posedge clk) begin
@@ -52,7 +54,9 @@ module gib_mshr_file_chk #(
   always_comb begin
     dup_line     = 1'b0;
     t4_line_held = 1'b0;
+    tgt_over     = 1'b0;
     for (int unsigned i = 0; i < N; i++) begin
+      if (valid_q[i] && ntgt_q[i] > 3'(NTgt)) tgt_over = 1'b1;
       if (valid_q[i] && line_q[i] == t4_req.line_addr) t4_line_held = 1'b1;
       for (int unsigned j = i + 1; j < N; j++) begin
         if (valid_q[i] && valid_q[j] && line_q[i] == line_q[j]) dup_line = 1'b1;
@@ -72,6 +76,21 @@ module gib_mshr_file_chk #(
   a_no_double_alloc :
   assert property (@(posedge clk) disable iff (!rst_n) ma_en |-> !t4_line_held)
   else $error("gib_mshr_file_chk: second MSHR allocated for line %h", t4_req.line_addr);
+
+  a_demand_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ma_en && t4_req.op == gib_pkg::OP_PREFETCH) |->
+      ($countones(
+      free_vec
+  ) > CFG.mshr_demand_reserve))
+  else
+    $error(
+        "gib_mshr_file_chk: prefetch took one of the %0d reserved MSHRs", CFG.mshr_demand_reserve
+    );
+
+  a_target_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) !tgt_over)
+  else $error("gib_mshr_file_chk: an MSHR holds more than %0d targets", NTgt);
 
   a_unique_lines :
   assert property (@(posedge clk) disable iff (!rst_n) !dup_line)

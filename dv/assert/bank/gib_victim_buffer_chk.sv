@@ -1,9 +1,10 @@
 // gib_victim_buffer_chk: checker of gib_victim_buffer, bound to every instance.
 //
-// Checks: occupancy within 0..CFG.victims_per_bank; allocation only with a free entry; line
-//   data only for an entry waiting for it; a write response only for an entry that was sent;
-//   no two entries hold one line; high_water matches the occupancy of the previous cycle; wb_o
-//   holds valid and payload until taken.
+// Checks: occupancy within 0..CFG.victims_per_bank and following allocations and write
+//   responses; allocation only with a free entry; the line data of an allocated entry arrives
+//   two cycles later (T4 to D2); line data only for an entry waiting for it; a write response
+//   only for an entry that was sent; no two entries hold one line; high_water matches the
+//   occupancy of the previous cycle; wb_o holds valid and payload until taken.
 // Latency, handshakes: observes only.
 module gib_victim_buffer_chk #(
     parameter string         CONFIG     = "datacenter_nvme",
@@ -15,6 +16,7 @@ module gib_victim_buffer_chk #(
     input logic         [$clog2(gib_pkg::MAX_VICTIMS+1)-1:0]                           count,
     input logic                                                                        avail,
     input logic                                                                        alloc_en,
+    input logic         [             gib_pkg::VB_IDX_W-1:0]                           alloc_idx,
     input logic                                                                        data_en,
     input logic         [             gib_pkg::VB_IDX_W-1:0]                           data_idx,
     input logic                                                                        done_valid,
@@ -56,6 +58,24 @@ module gib_victim_buffer_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) alloc_en |-> avail)
   else $error("gib_victim_buffer_chk: allocation with the buffer full");
 
+  a_occupancy :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 32'(count) == 32'($past(
+      count
+  )) + ($past(
+      alloc_en
+  ) ? 1 : 0) - ($past(
+      done_valid
+  ) ? 1 : 0))
+  else
+    $error("gib_victim_buffer_chk: occupancy %0d does not follow allocations and responses", count);
+
+  a_data_follows_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_en |-> ##2 (data_en && data_idx == $past(
+      alloc_idx, 2
+  )))
+  else $error("gib_victim_buffer_chk: line data of a new victim entry not in D2");
+
   a_data_alloc :
   assert property (@(posedge clk) disable iff (!rst_n)
       data_en |-> st[data_idx[IdxW-1:0]] == StAlloc)
@@ -95,6 +115,7 @@ bind gib_victim_buffer gib_victim_buffer_chk #(
     .count     (count),
     .avail     (avail),
     .alloc_en  (alloc_en),
+    .alloc_idx (alloc_idx),
     .data_en   (data_en),
     .data_idx  (data_idx),
     .done_valid(wb_done_i.valid),

@@ -1,0 +1,411 @@
+// gib_tag_exec: T4 of one bank's tag pipeline: final action and its execution.
+//
+// Function: checks the line against the replay queue (a lookup without an entry that finds a
+//   waiting request to its line joins behind it, so per-line order is kept), selects the victim
+//   (partition-masked PLRU over the enabled ways not reserved by a pending fill; all enabled
+//   ways only when the partition has no enabled way), checks the resources of a miss (a free
+//   MSHR, above the demand reserve for a prefetch, and a data slot; an allowed way; a victim
+//   buffer entry for a dirty victim) and replays what lacks one (a prefetch is dropped). It
+//   then executes: tag writes (invalidations, hit write dirty bit, prefetched bit cleared on the
+//   first demand hit, victim removal, full-line write install, fill install), PLRU update, data
+//   RAM read address of the hit or victim way, MSHR allocation, merge and release, victim
+//   buffer allocation, replay queue write or free, and hands the operation to D1.
+// Latency: combinational from the T4 register, the PLRU state and the replay queue, MSHR file
+//   and victim buffer status; tag, PLRU and queue writes take effect at the clock edge.
+// Handshakes: none; every resource is checked in the cycle it is taken.
+module gib_tag_exec #(
+    parameter string         CONFIG     = "datacenter_nvme",
+    parameter gib_pkg::cfg_t CFG        = gib_pkg::cfg_by_name(CONFIG),
+    parameter int unsigned   BANK_INDEX = 0
+) (
+    // T4 operation and its tag state
+    input gib_bank_pkg::op_t s4_op,
+    input logic [CFG.num_ways-1:0][gib_pkg::cfg_tag_entry_w(CFG)-1:0] entries,
+    input logic [CFG.num_ways-1:0] val_ways,
+    input logic [CFG.num_ways-1:0] inv_ways,
+    input logic [CFG.num_ways-1:0] resv_ways,
+    input logic [CFG.num_ways-1:0] hit_oh,
+    input logic hit_pf,
+    // Configuration and way power
+    input gib_pkg::cfg_regs_t regs,
+    input logic [CFG.num_ways-1:0] way_live,
+    // Replay queue: line lookup, write and free
+    output logic [gib_pkg::LINE_ADDR_W-1:0] rqc_line,
+    output logic rqc_excl_valid,
+    output logic [gib_bank_pkg::RQ_IDX_W-1:0] rqc_excl_idx,
+    input logic rqc_hit,
+    input logic [gib_bank_pkg::RQ_IDX_W-1:0] rqc_idx,
+    output logic rqw_valid,
+    output logic rqw_has_entry,
+    output logic [gib_bank_pkg::RQ_IDX_W-1:0] rqw_idx,
+    output gib_pkg::line_req_t rqw_req,
+    output gib_bank_pkg::src_e rqw_src,
+    output gib_bank_pkg::wait_e rqw_wait,
+    output logic [gib_bank_pkg::WAIT_IDX_W-1:0] rqw_wait_idx,
+    output logic rqf_valid,
+    output logic [gib_bank_pkg::RQ_IDX_W-1:0] rqf_idx,
+    // Tag write
+    output logic [CFG.num_ways-1:0] ta_wr_en,
+    output logic [gib_pkg::cfg_set_w(CFG)-1:0] ta_wr_set,
+    output logic [CFG.num_ways-1:0][gib_pkg::cfg_tag_entry_w(CFG)-1:0] ta_wr_entry,
+    // PLRU victim select and update
+    output logic [gib_pkg::cfg_set_w(CFG)-1:0] pl_set,
+    output logic [CFG.num_ways-1:0] pl_allow,
+    output logic [CFG.num_ways-1:0] pl_invalid,
+    input logic pl_found,
+    input logic [CFG.num_ways-1:0] pl_victim_oh,
+    output logic pl_upd_en,
+    output logic [gib_pkg::cfg_way_w(CFG)-1:0] pl_upd_way,
+    output logic pl_upd_mru,
+    // MSHR file: resources, allocation, merge, fill release
+    input logic [4:0] mc_free_count,
+    input logic mc_slot_avail,
+    output logic ma_en,
+    output logic ma_install,
+    output logic [gib_pkg::cfg_way_w(CFG)-1:0] ma_way,
+    output logic mm_en,
+    output logic [gib_pkg::MSHR_IDX_W-1:0] mm_idx,
+    output logic mf_en,
+    output logic [gib_pkg::MSHR_IDX_W-1:0] mf_idx,
+    input logic [gib_pkg::LINE_ADDR_W-1:0] mf_line,
+    input logic [gib_pkg::cfg_set_w(CFG)-1:0] mf_set,
+    input logic [gib_pkg::cfg_way_w(CFG)-1:0] mf_way,
+    input logic mf_install,
+    input logic mf_dirty,
+    input logic mf_pf,
+    input gib_pkg::insert_e mf_insert,
+    input logic [gib_pkg::LINE_BITS-1:0] mf_merged,
+    // Victim buffer allocation
+    input logic vb_avail,
+    output logic va_en,
+    output logic [gib_pkg::LINE_ADDR_W-1:0] va_line,
+    input logic [gib_pkg::VB_IDX_W-1:0] va_idx,
+    // Data array read
+    output logic da_rd_en,
+    output logic [CFG.num_ways-1:0] da_rd_way_oh,
+    output logic [gib_pkg::cfg_set_w(CFG)-1:0] da_rd_set,
+    // To D1, and the outcome (final action, victim) for the events and the dirty-line count
+    output gib_bank_pkg::op_t d1_op,
+    output gib_bank_pkg::op_t dec,
+    output logic go,
+    output logic install,
+    output logic vict_valid,
+    output logic vict_dirty,
+    output logic vict_pf,
+    output logic dirty_inc,
+    output logic dirty_dec
+);
+
+  import gib_pkg::*;
+  import gib_bank_pkg::*;
+
+  localparam int unsigned Ways = CFG.num_ways;
+  localparam int unsigned SetW = cfg_set_w(CFG);
+  localparam int unsigned TagW = cfg_tag_w(CFG);
+  localparam int unsigned WayW = cfg_way_w(CFG);
+  localparam int unsigned EntryW = cfg_tag_entry_w(CFG);
+  // Tag entry fields
+  localparam int unsigned EDirty = TagW + 1;
+  localparam int unsigned EPf = TagW + 2;
+  localparam int unsigned ELat = TagW + 3;
+  localparam int unsigned EPar = TagW + 3 + TAG_LAT_W;
+
+  if (!cfg_check(CFG)) begin : g_cfg_check
+    $error("gib_tag_exec: illegal configuration");
+  end
+
+  typedef logic [EntryW-1:0] entry_t;
+
+  function automatic entry_t make_entry(logic [TagW-1:0] tag, logic valid, logic dirty, logic pf,
+                                        logic [TAG_LAT_W-1:0] lat);
+    entry_t e;
+    e       = {1'b0, lat, pf, dirty, valid, tag};
+    e[EPar] = ^e[EPar-1:0];
+    return e;
+  endfunction
+
+  function automatic logic [TAG_LAT_W-1:0] sat_lat(logic [TIME_W-1:0] t);
+    return (t > TIME_W'({TAG_LAT_W{1'b1}})) ? {TAG_LAT_W{1'b1}} : t[TAG_LAT_W-1:0];
+  endfunction
+
+  op_t               x;  // the operation after the T4 decisions
+  logic   [Ways-1:0] en;
+  logic   [Ways-1:0] pmask;
+  logic   [Ways-1:0] allow1;
+  logic   [Ways-1:0] allow2;
+  logic   [Ways-1:0] vict_oh;
+  logic              v_valid;
+  logic              v_dirty;
+  entry_t            v_e;
+  logic              is_pf;
+  logic              is_rd;
+  logic              join_q;
+  logic              mshr_ok;
+  logic   [WayW-1:0] vict_idx;
+  logic   [WayW-1:0] hit_idx;
+  logic   [TagW-1:0] fill_tag;
+  logic   [Ways-1:0] mf_way_oh;
+  logic              fill_ok;
+
+  assign is_pf          = (s4_op.req.op == OP_PREFETCH);
+  assign is_rd          = (s4_op.req.op == OP_READ) || (s4_op.req.op == OP_EXCL_READ);
+  assign install        = !(is_rd && !s4_op.req.read_alloc);
+  assign en             = regs.way_enable[Ways-1:0] & way_live;
+  assign pmask          = regs.part_way_mask[s4_op.req.partition][Ways-1:0];
+  assign allow1         = pmask & en & ~resv_ways;
+  assign allow2         = en & ~resv_ways;
+  assign fill_ok        = mf_install && s4_op.fill_resp == RESP_OKAY;
+
+  assign rqc_line       = s4_op.req.line_addr;
+  assign rqc_excl_valid = s4_op.has_entry;
+  assign rqc_excl_idx   = s4_op.rq_idx;
+
+  // ---------------------------------------------------------------------------------------
+  // Victim selection
+  // ---------------------------------------------------------------------------------------
+  assign pl_set         = (s4_op.src == SRC_FILL) ? mf_set : SetW'(s4_op.set);
+  assign pl_allow       = ((pmask & en) != '0) ? allow1 : allow2;
+  assign pl_invalid     = ~val_ways;
+  assign vict_oh        = pl_victim_oh;
+
+  always_comb begin
+    v_e = '0;
+    for (int unsigned w = 0; w < Ways; w++) begin
+      if (vict_oh[w]) v_e = v_e | entries[w];
+    end
+    v_valid = |(vict_oh & val_ways);
+    v_dirty = v_valid && v_e[EDirty];
+    vict_pf = v_valid && v_e[EPf];
+  end
+
+  assign va_line = line_of(CFG, LINE_ADDR_W'(v_e[TagW-1:0]), s4_op.set, BANK_IDX_W'(BANK_INDEX));
+
+  logic            vict_enc_found;
+  logic [Ways-1:0] vict_enc_onehot;
+  gib_prio_enc #(
+      .N(Ways)
+  ) u_vict_enc (
+      .in    (vict_oh),
+      .found (vict_enc_found),
+      .idx   (vict_idx),
+      .onehot(vict_enc_onehot)
+  );
+
+  logic            hit_enc_found;
+  logic [Ways-1:0] hit_enc_onehot;
+  gib_prio_enc #(
+      .N(Ways)
+  ) u_hit_enc (
+      .in    (hit_oh),
+      .found (hit_enc_found),
+      .idx   (hit_idx),
+      .onehot(hit_enc_onehot)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Final action
+  // ---------------------------------------------------------------------------------------
+  assign join_q = s4_op.valid && src_is_lookup(s4_op.src) && !s4_op.has_entry && rqc_hit;
+  assign mshr_ok = (is_pf ? (mc_free_count > 5'(CFG.mshr_demand_reserve)) :
+                            (mc_free_count != '0)) && mc_slot_avail;
+
+  always_comb begin
+    x  = s4_op;
+    go = 1'b0;
+    if (s4_op.valid) begin
+      if (join_q && s4_op.act != ACT_DROP) begin
+        if (is_pf) x.act = ACT_DROP;
+        else x = op_replay(s4_op, WAIT_ENTRY, rqc_idx);
+      end else if (s4_op.act == ACT_ALLOC) begin
+        if (!mshr_ok) begin
+          if (is_pf) x.act = ACT_DROP;
+          else x = op_replay(s4_op, WAIT_MSHR_ANY, '0);
+        end else if (install && !pl_found) begin
+          // Every allowed way is reserved by a pending fill: wait for a fill to be written
+          if (is_pf) x.act = ACT_DROP;
+          else x = op_replay(s4_op, WAIT_FILL, '0);
+        end else if (install && v_dirty && !vb_avail) begin
+          if (is_pf) x.act = ACT_DROP;
+          else x = op_replay(s4_op, WAIT_VB_ANY, '0);
+        end else begin
+          go = 1'b1;
+        end
+      end else if (s4_op.act == ACT_FULL_WR) begin
+        if (!pl_found) begin
+          x = op_replay(s4_op, WAIT_FILL, '0);
+        end else if (v_dirty && !vb_avail) begin
+          x = op_replay(s4_op, WAIT_VB_ANY, '0);
+        end else begin
+          go = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign dec        = x;
+  assign vict_valid = v_valid;
+  assign vict_dirty = v_dirty;
+
+  assign fill_tag   = TagW'(tag_of(CFG, mf_line));
+
+  always_comb begin
+    for (int unsigned w = 0; w < Ways; w++) mf_way_oh[w] = (mf_way == WayW'(w));
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Execution: tag writes, PLRU update, data read, MSHR and victim buffer actions
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    ta_wr_en     = '0;
+    ta_wr_set    = SetW'(s4_op.set);
+    ta_wr_entry  = '0;
+    pl_upd_en    = 1'b0;
+    pl_upd_way   = hit_idx;
+    pl_upd_mru   = 1'b1;
+    da_rd_en     = 1'b0;
+    da_rd_way_oh = hit_oh;
+    da_rd_set    = SetW'(s4_op.set);
+    ma_en        = 1'b0;
+    ma_install   = install;
+    ma_way       = vict_idx;
+    mm_en        = 1'b0;
+    mm_idx       = s4_op.mshr;
+    mf_en        = 1'b0;
+    mf_idx       = s4_op.mshr;
+    va_en        = 1'b0;
+    dirty_inc    = 1'b0;
+    dirty_dec    = 1'b0;
+    if (s4_op.valid) begin
+      if (src_is_lookup(s4_op.src) || s4_op.src == SRC_SCRUB) begin
+        // A dirty line lost to a parity error is not subtracted from the dirty count: the
+        // count may stay high (a clean cache then looks dirty), never low
+        ta_wr_en = inv_ways;
+      end
+      case (x.act)
+        ACT_HIT_READ: begin
+          da_rd_en  = 1'b1;
+          pl_upd_en = 1'b1;
+          if (hit_pf) begin
+            ta_wr_en[hit_idx] = 1'b1;
+            ta_wr_entry[hit_idx] = make_entry(
+              entries[hit_idx][TagW-1:0],
+              1'b1,
+              entries[hit_idx][EDirty],
+              1'b0,
+              entries[hit_idx][ELat+:TAG_LAT_W]
+            );
+          end
+        end
+        ACT_HIT_WRITE: begin
+          da_rd_en = !s4_op.req.full_line;
+          pl_upd_en = 1'b1;
+          ta_wr_en[hit_idx] = 1'b1;
+          ta_wr_entry[hit_idx] = make_entry(entries[hit_idx][TagW-1:0], 1'b1, 1'b1, 1'b0,
+                                            entries[hit_idx][ELat+:TAG_LAT_W]);
+          dirty_inc = !entries[hit_idx][EDirty];
+        end
+        ACT_SCRUB: begin
+          da_rd_en     = 1'b1;
+          da_rd_way_oh = s4_op.way_oh[Ways-1:0];
+        end
+        ACT_ALLOC: begin
+          if (go) begin
+            ma_en = 1'b1;
+            if (install) begin
+              // The victim leaves the tags now; a dirty one moves to the victim buffer
+              if (v_valid) ta_wr_en[vict_idx] = 1'b1;
+              ta_wr_entry[vict_idx] = '0;
+              da_rd_en              = v_dirty;
+              da_rd_way_oh          = vict_oh;
+              va_en                 = v_dirty;
+              dirty_dec             = v_dirty;
+            end
+          end
+        end
+        ACT_FULL_WR: begin
+          if (go) begin
+            ta_wr_en[vict_idx] = 1'b1;
+            ta_wr_entry[vict_idx] =
+                make_entry(TagW'(tag_of(CFG, s4_op.req.line_addr)), 1'b1, 1'b1, 1'b0, '0);
+            da_rd_en = v_dirty;
+            da_rd_way_oh = vict_oh;
+            va_en = v_dirty;
+            pl_upd_en = 1'b1;
+            pl_upd_way = vict_idx;
+            dirty_inc = !v_dirty;
+          end
+        end
+        ACT_MERGE: begin
+          mm_en = 1'b1;
+        end
+        ACT_FILL: begin
+          mf_en     = 1'b1;
+          ta_wr_set = mf_set;
+          if (fill_ok) begin
+            ta_wr_en[mf_way] = 1'b1;
+            ta_wr_entry[mf_way] =
+                make_entry(fill_tag, 1'b1, mf_dirty, mf_pf, sat_lat(s4_op.fill_lat));
+            pl_upd_en = 1'b1;
+            pl_upd_way = mf_way;
+            pl_upd_mru = !(mf_pf && mf_insert == INSERT_LRU);
+            dirty_inc = mf_dirty;
+          end
+        end
+        ACT_NONE, ACT_REPLAY, ACT_DROP, ACT_RESP: ;
+        default:                                  ;
+      endcase
+    end
+  end
+
+  // Replay queue: write a replaying op, free the entry of a replayed op that went ahead
+  assign rqw_valid     = s4_op.valid && x.act == ACT_REPLAY;
+  assign rqw_has_entry = s4_op.has_entry;
+  assign rqw_idx       = s4_op.rq_idx;
+  assign rqw_req       = s4_op.req;
+  assign rqw_src       = (s4_op.src == SRC_REFETCH) ? SRC_NEW : s4_op.src;
+  assign rqw_wait      = x.wait_kind;
+  assign rqw_wait_idx  = x.wait_idx;
+  assign rqf_valid     = s4_op.valid && s4_op.has_entry && x.act != ACT_REPLAY;
+  assign rqf_idx       = s4_op.rq_idx;
+
+  // Operation handed to D1
+  always_comb begin
+    d1_op        = x;
+    d1_op.rd     = da_rd_en;
+    d1_op.vb_wr  = va_en;
+    d1_op.vb_idx = va_idx;
+    d1_op.way_oh = '0;
+    d1_op.st     = 1'b0;
+    d1_op.hr     = x.act == ACT_HIT_READ || (x.act == ACT_RESP && s4_op.hr);
+    d1_op.hw     = x.act == ACT_HIT_WRITE || x.act == ACT_FULL_WR || x.act == ACT_RESP;
+    d1_op.sset   = s4_op.sset && x.act != ACT_REPLAY && x.act != ACT_DROP;
+    case (x.act)
+      ACT_HIT_READ, ACT_HIT_WRITE: d1_op.way_oh[Ways-1:0] = hit_oh;
+      ACT_SCRUB: d1_op.way_oh[Ways-1:0] = s4_op.way_oh[Ways-1:0];
+      ACT_ALLOC: d1_op.way_oh[Ways-1:0] = vict_oh;
+      ACT_FULL_WR: d1_op.way_oh[Ways-1:0] = vict_oh;
+      ACT_FILL: begin
+        d1_op.way_oh[Ways-1:0] = mf_way_oh;
+        d1_op.set              = SET_IDX_W'(mf_set);
+        d1_op.req.line_addr    = mf_line;
+        d1_op.req.data         = mf_merged;
+      end
+      ACT_NONE, ACT_REPLAY, ACT_DROP, ACT_MERGE, ACT_RESP: ;
+      default: ;
+    endcase
+    // An eviction's D2 read is of the victim: its ECC event names the victim's line
+    if (va_en) d1_op.req.line_addr = va_line;
+    d1_op.st = x.act == ACT_HIT_WRITE || x.act == ACT_SCRUB || (x.act == ACT_FULL_WR && go) ||
+        (x.act == ACT_FILL && fill_ok);
+    if (x.act == ACT_ALLOC || x.act == ACT_FULL_WR) d1_op.valid = s4_op.valid && go;
+  end
+
+  // Configuration fields this stage does not use
+  logic unused;
+  assign unused = ^{regs};
+
+  // Status outputs of common cells that this module does not need
+  logic unused_cell_outputs;
+  assign unused_cell_outputs = ^{vict_enc_found, vict_enc_onehot, hit_enc_found, hit_enc_onehot};
+
+endmodule

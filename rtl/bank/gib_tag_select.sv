@@ -1,0 +1,145 @@
+// gib_tag_select: T1 input selection and admission of one bank's tag pipeline.
+//
+// Function: picks one operation a cycle by priority: fill, replay, scrub or refetch, new
+//   request, prefetch. Admission: a new request or a prefetch enters only while the replay
+//   queue has more free entries than the operations in flight that may still need one (lookups
+//   in T2-T4 that hold none, read hits in D1-D2, which may come back as refetches, and the
+//   scrub queue's entries), so every one of them, this one included, can still be put into the
+//   replay queue at T4. The scrub queue's refetches therefore enter without a further check. A fill
+//   needs no tag read; any other operation reads the set's tags in every way. T1 is idle while
+//   the tag sweep runs and in a cycle whose T4 operation writes tags (s4_blk), which leaves the
+//   bubble that reaches T4 three cycles later for that operation's D3 data write.
+// Latency: combinational; the selected operation is registered into T2 by gib_tag_pipe.
+// Handshakes: *_pop is high in the cycle the source is taken (its valid was high).
+module gib_tag_select #(
+    parameter string         CONFIG   = "datacenter_nvme",
+    parameter gib_pkg::cfg_t CFG      = gib_pkg::cfg_by_name(CONFIG),
+    parameter int unsigned   SC_DEPTH = 4
+) (
+    // Control
+    input  logic                                               init_busy,
+    // Pipeline state: lookups in flight and the T4 tag write
+    input  gib_bank_pkg::op_t                                  s2_op,
+    input  gib_bank_pkg::op_t                                  s3_op,
+    input  gib_bank_pkg::op_t                                  s4_op,
+    input  logic                 [                        1:0] post_hr,
+    // Fill queue of the MSHR file
+    input  logic                                               fq_valid,
+    input  logic                 [    gib_pkg::MSHR_IDX_W-1:0] fq_idx,
+    input  gib_pkg::axi_resp_e                                 fq_resp,
+    input  logic                 [        gib_pkg::TIME_W-1:0] fq_lat,
+    input  logic                 [   gib_pkg::LINE_ADDR_W-1:0] fq_line,
+    output logic                                               fq_pop,
+    // Replay queue
+    input  logic                                               rq_valid,
+    input  logic                 [ gib_bank_pkg::RQ_IDX_W-1:0] rq_idx,
+    input  gib_pkg::line_req_t                                 rq_req,
+    input  gib_bank_pkg::src_e                                 rq_src,
+    output logic                                               rq_pop,
+    input  logic                 [   gib_bank_pkg::RQ_IDX_W:0] rq_free_count,
+    // Scrub register
+    input  logic                                               sc_valid,
+    input  gib_bank_pkg::scrub_e                               sc_kind,
+    input  gib_pkg::line_req_t                                 sc_req,
+    input  logic                 [      gib_pkg::MAX_WAYS-1:0] sc_way_oh,
+    output logic                                               sc_pop,
+    input  logic                 [     $clog2(SC_DEPTH+1)-1:0] sc_count,
+    // Demand and prefetch input queues
+    input  logic                                               nq_valid,
+    input  gib_pkg::line_req_t                                 nq_req,
+    output logic                                               nq_pop,
+    input  logic                                               pq_valid,
+    input  gib_pkg::line_req_t                                 pq_req,
+    output logic                                               pq_pop,
+    // Selected operation and tag read
+    output gib_bank_pkg::op_t                                  t1_op,
+    output logic                                               admit,
+    output logic                                               ta_rd_en,
+    output logic                 [gib_pkg::cfg_set_w(CFG)-1:0] ta_rd_set
+);
+
+  import gib_pkg::*;
+  import gib_bank_pkg::*;
+
+  localparam int unsigned SetW = cfg_set_w(CFG);
+
+  if (!cfg_check(CFG)) begin : g_cfg_check
+    $error("gib_tag_select: illegal configuration");
+  end
+
+  localparam int unsigned NeedW = $clog2(SC_DEPTH + 6);
+
+  logic [1:0] entryless;  // lookups in T2-T4 without a replay entry
+  logic       t1_block;
+  op_t        t1;
+
+  // Each lookup without an entry may need a new replay entry at its T4
+  always_comb begin
+    entryless = 2'(s2_op.valid && src_is_lookup(s2_op.src) && !s2_op.has_entry) +
+        2'(s3_op.valid && src_is_lookup(s3_op.src) && !s3_op.has_entry) +
+        2'(s4_op.valid && src_is_lookup(s4_op.src) && !s4_op.has_entry);
+  end
+
+  logic [NeedW-1:0] need;  // replay entries that the operations in flight may still take
+
+  // Lookups in T2-T4 without an entry, read hits in D1 and D2 (a clean line with an
+  // uncorrectable word is sent back as a refetch) and the scrub queue's entries
+  assign need     = NeedW'(entryless) + NeedW'(post_hr[0]) + NeedW'(post_hr[1]) + NeedW'(sc_count);
+  assign admit    = 32'(rq_free_count) > 32'(need);
+  assign t1_block = init_busy || (s4_op.valid && s4_op.blk);
+
+  // Priority select: fill, replay, scrub or refetch, new request, prefetch
+  always_comb begin
+    t1     = '0;
+    fq_pop = 1'b0;
+    rq_pop = 1'b0;
+    sc_pop = 1'b0;
+    nq_pop = 1'b0;
+    pq_pop = 1'b0;
+    if (!t1_block) begin
+      if (fq_valid) begin
+        fq_pop           = 1'b1;
+        t1.valid         = 1'b1;
+        t1.src           = SRC_FILL;
+        t1.mshr          = fq_idx;
+        t1.fill_resp     = fq_resp;
+        t1.fill_lat      = fq_lat;
+        t1.req.line_addr = fq_line;
+      end else if (rq_valid) begin
+        rq_pop       = 1'b1;
+        t1.valid     = 1'b1;
+        t1.src       = rq_src;
+        t1.req       = rq_req;
+        t1.has_entry = 1'b1;
+        t1.rq_idx    = rq_idx;
+      end else if (sc_valid) begin
+        // A refetch's replay entry was counted in need while it waited
+        sc_pop    = 1'b1;
+        t1.valid  = 1'b1;
+        t1.src    = (sc_kind == SCRUB_REWRITE) ? SRC_SCRUB : SRC_REFETCH;
+        t1.req    = sc_req;
+        t1.way_oh = sc_way_oh;
+      end else if (nq_valid && admit) begin
+        nq_pop   = 1'b1;
+        t1.valid = 1'b1;
+        t1.src   = SRC_NEW;
+        t1.req   = nq_req;
+      end else if (pq_valid && admit) begin
+        pq_pop   = 1'b1;
+        t1.valid = 1'b1;
+        t1.src   = SRC_PF;
+        t1.req   = pq_req;
+      end
+    end
+    t1.set = SET_IDX_W'(SetW'(set_of(CFG, t1.req.line_addr)));
+  end
+
+  assign t1_op     = t1;
+  assign ta_rd_en  = t1.valid && (t1.src != SRC_FILL);
+  assign ta_rd_set = SetW'(set_of(CFG, t1.req.line_addr));
+
+  // Fields of the operations in flight that the selection does not read
+  logic unused;
+  assign unused = ^{s2_op, s3_op, s4_op};
+
+endmodule
