@@ -1,8 +1,4 @@
 `verilator_config
-// The request crossbar's per-bank credit count is read only by the bound checker
-// gib_req_xbar_chk, which compares it with its own model of the bank queues; the crossbar itself
-// needs only the credit-available bit. (Same waiver as in the crossbar's own lint.)
-lint_off -rule UNUSEDSIGNAL -file "*rtl/xbar/gib_req_xbar.sv" -match "*credit_count*"
 // A replay wait index is declared at the widest of an MSHR, victim and replay index; each wait
 // kind reads only its own low bits. (Same waiver as in the bank's own lint.)
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bank/gib_replay_queue.sv" -match "*function variable*'i'*"

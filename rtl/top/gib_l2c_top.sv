@@ -5,18 +5,18 @@
 //   CFG.num_banks gib_bank, gib_rsp_xbar and gib_mem_if, joined by arrays of interfaces.
 // Units not built yet are absent; their connections are tied to safe values:
 //   prefetcher: pf_req valid low. Maintenance engine: maint req_valid low. Power and quiesce
-//   controller: pwr_bank retain low and way_power_en all ones; pwr_port hold = OR of the banks'
-//   init_busy (tag initialisation after reset); no clock gates yet, so test_en is unused.
-//   Register block: cfg regs constant defaults (part_way_mask all ones for every partition,
-//   port_weight 1 each, prefetch disabled, clock gating disabled, way_enable all ones, other
-//   fields zero); APB pready = 1, prdata = 0, pslverr = 1 (every access errors); irq = 0; the
-//   banks' prefetch, error and performance events and the memory errors go to no sink yet.
-//   Q-channel: qacceptn stays high (a quiesce request is never accepted, since accepting
-//   without draining would be unsafe); qdeny = NOT qreqn synchronised into clk (gib_sync_2ff), so
-//   every request is denied and the denial ends when qreqn returns high; qactive = 1.
+//   controller: pwr_bank retain low, way_power_en all ones; pwr_port hold while any bank
+//   initialises its tags or the Q-channel is not in Q_RUN; no clock gates (test_en unused).
+//   Register block: constant cfg regs (all ways for every partition, port weights 1, prefetch
+//   and clock gating off, all ways enabled, other fields zero); APB pready = 1, prdata = 0,
+//   pslverr = 1 (every access errors); irq = 0; event outputs of the units have no sink.
+//   Q-channel: QACCEPTn and QDENY registers, both low in reset; QACCEPTn rises once QREQn is
+//   seen high after the tag sweep (Q_EXIT to Q_RUN) and never falls: a quiescence request is
+//   denied (QDENY high while the synchronised QREQn is low in Q_RUN), never accepted;
+//   qactive = 1.
 // Latency: see the units; read hit 10 cycles from AR handshake to first R beat.
 // Handshakes: AXI4 valid/ready on every slave and master channel; APB4 completes every access
-//   in its first access cycle.
+//   in its first access cycle; Q-channel four-phase per the AMBA Low Power Interface rules.
 module gib_l2c_top #(
     parameter  string         CONFIG = "datacenter_nvme",
     localparam gib_pkg::cfg_t CFG    = gib_pkg::cfg_by_name(CONFIG),
@@ -206,6 +206,12 @@ module gib_l2c_top #(
 
   logic [NB-1:0] vb_high_water;
   logic [NB-1:0] bank_init_busy;
+  // Q-channel (see the tie-off below)
+  logic          qreqn_sync;
+  logic          qacceptn_d;
+  logic          qacceptn_q;
+  logic          qdeny_d;
+  logic          qdeny_q;
 
   // ---------------------------------------------------------------------------------------
   // Slave ports
@@ -396,10 +402,12 @@ module gib_l2c_top #(
   logic [$bits(err_event_t):0] unused_mem_err;
   assign unused_mem_err = {mem_err.valid, mem_err.flit};
 
-  // Power controller: hold the ports' AR/AW acceptance while any bank initialises its tags.
+  // Power controller: hold the ports' AR/AW acceptance while any bank initialises its tags and
+  // while the Q-channel is not in Q_RUN (in reset, Q_EXIT or Q_STOPPED the controller may stop
+  // the clock). A denied request does not hold the ports.
   for (genvar p = 0; p < NP; p++) begin : g_port_tie
     logic [MAX_BANKS:0] unused_pwr_port;
-    assign pwr_port[p].hold = |bank_init_busy;
+    assign pwr_port[p].hold = (|bank_init_busy) || !qacceptn_q;
     assign unused_pwr_port  = {pwr_port[p].busy, pwr_port[p].wake};
   end
 
@@ -417,9 +425,15 @@ module gib_l2c_top #(
   assign unused_presetn_apb = presetn_apb;
   assign unused_apb         = {psel, penable, pwrite, paddr, pwdata, pstrb, pprot};
 
-  // Q-channel: never accept (no drain yet); deny every request while qreqn is low.
-  logic qreqn_sync;
-
+  // Q-channel without a power controller (AMBA Low Power Interface Specification, Q-channel):
+  // QACCEPTn and QDENY come from registers and are low in reset. Reset is left in Q_EXIT (QREQn
+  // high) or Q_STOPPED (QREQn low); QACCEPTn rises, to Q_RUN, only once QREQn is seen high and
+  // every bank has finished its reset tag sweep. The sweep lasts CFG.sets_per_bank cycles, far
+  // longer than the synchronizer, so its reset value 1 is replaced by the sampled QREQn before
+  // QACCEPTn can rise.
+  // Accepting a request without draining would be unsafe, so QACCEPTn never falls: in Q_RUN a
+  // low QREQn raises QDENY (Q_DENIED) and a high QREQn lowers it again (Q_CONTINUE to Q_RUN).
+  // QDENY rises only with QACCEPTn high, and QACCEPTn rises only with QDENY low.
   gib_sync_2ff #(
       .WIDTH      (1),
       .RESET_VALUE(1'b1)
@@ -430,8 +444,23 @@ module gib_l2c_top #(
       .q    (qreqn_sync)
   );
 
-  assign qacceptn = 1'b1;
-  assign qdeny    = !qreqn_sync;
+  // Q_EXIT -> Q_RUN once QREQn is high, no denial is pending and the tag sweep is done
+  assign qacceptn_d = qacceptn_q || (qreqn_sync && !qdeny_q && !(|bank_init_busy));
+  // Q_RUN -> Q_DENIED on QREQn low; Q_DENIED -> Q_CONTINUE -> Q_RUN on QREQn high
+  assign qdeny_d    = qacceptn_q && !qreqn_sync;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n_core) begin
+      qacceptn_q <= 1'b0;
+      qdeny_q    <= 1'b0;
+    end else begin
+      qacceptn_q <= qacceptn_d;
+      qdeny_q    <= qdeny_d;
+    end
+  end
+
+  assign qacceptn = qacceptn_q;
+  assign qdeny    = qdeny_q;
   assign qactive  = 1'b1;
 
 endmodule

@@ -1,0 +1,300 @@
+Integration
+===========
+
+.. contents::
+   :local:
+   :depth: 2
+
+This chapter is for the SoC integrator: the top level ``gib_l2c_top`` (``rtl/top/``), its
+flat ports, clocks and resets, how to select a configuration, which outputs are tied to
+fixed values because their units are not built yet, the file lists, and how to run lint,
+tests, elaboration and synthesis. The signal-by-signal table of the top is in
+:doc:`interfaces` (Top-level flat port list); the clock domains and crossings are in
+:doc:`architecture` (Clock and reset domains).
+
+Configurations
+--------------
+
+``gib_l2c_top`` has one parameter, ``parameter string CONFIG = "datacenter_nvme"``; every
+other size follows from ``gib_pkg::cfg_by_name(CONFIG)``. The two shipped names:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Quantity
+     - ``"datacenter_nvme"`` (main, default)
+     - ``"dramless_client"`` (smallest)
+   * - capacity, ways, banks
+     - 1 MiB, 16, 4
+     - 32 KiB, 4, 2
+   * - slave ports ``NP``, slave data width ``DW``
+     - 6, 128
+     - 2, 64
+   * - master data width ``MW``
+     - 256
+     - 64
+   * - outstanding line misses (master read IDs in use)
+     - 64 (IDs 0 to 63)
+     - 8 (IDs 0 to 7)
+   * - outstanding writebacks (master write IDs in use)
+     - 32 (IDs 0 to 31)
+     - 4 (IDs 0 to 3)
+   * - ports carrying a PC hash in ``AxUSER[11:0]``
+     - 0 to 3
+     - 0
+
+Select a configuration by the parameter, in an instantiation
+(``gib_l2c_top #(.CONFIG("dramless_client")) u_l2c (...)``) or on a tool's command line
+(``-GCONFIG='"dramless_client"'`` for Verilator and slang, ``-G CONFIG="dramless_client"``
+for Yosys ``read_slang``). An unknown name stops elaboration with an error
+(``cfg_check``). Every width in the port list below that depends on the configuration is
+written with ``NP``, ``DW`` and ``MW``.
+
+Port list
+---------
+
+Ports are flat; per-slave-port signals are packed arrays indexed by port number, so port
+*p*'s ``AWID`` is ``s_awid[p]``. Every port not marked ``pclk`` is synchronous to ``clk``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Group
+     - Signals (direction, width)
+   * - Clocks, resets, test
+     - ``clk`` (in, 1), ``rst_n`` (in, 1), ``pclk`` (in, 1), ``presetn`` (in, 1),
+       ``test_en`` (in, 1)
+   * - AXI4 slave write address, per port
+     - ``s_awvalid`` (in, NP), ``s_awready`` (out, NP), ``s_awid`` (in, NP x 8),
+       ``s_awaddr`` (in, NP x 40), ``s_awlen`` (in, NP x 8), ``s_awsize`` (in, NP x 3),
+       ``s_awburst`` (in, NP x 2), ``s_awlock`` (in, NP), ``s_awcache`` (in, NP x 4),
+       ``s_awprot`` (in, NP x 3), ``s_awuser`` (in, NP x 16), ``s_awatop`` (in, NP x 6)
+   * - AXI4 slave write data, per port
+     - ``s_wvalid`` (in, NP), ``s_wready`` (out, NP), ``s_wdata`` (in, NP x DW),
+       ``s_wstrb`` (in, NP x DW/8), ``s_wlast`` (in, NP)
+   * - AXI4 slave write response, per port
+     - ``s_bvalid`` (out, NP), ``s_bready`` (in, NP), ``s_bid`` (out, NP x 8),
+       ``s_bresp`` (out, NP x 2)
+   * - AXI4 slave read address, per port
+     - ``s_arvalid`` (in, NP), ``s_arready`` (out, NP), ``s_arid`` (in, NP x 8),
+       ``s_araddr`` (in, NP x 40), ``s_arlen`` (in, NP x 8), ``s_arsize`` (in, NP x 3),
+       ``s_arburst`` (in, NP x 2), ``s_arlock`` (in, NP), ``s_arcache`` (in, NP x 4),
+       ``s_arprot`` (in, NP x 3), ``s_aruser`` (in, NP x 16)
+   * - AXI4 slave read data, per port
+     - ``s_rvalid`` (out, NP), ``s_rready`` (in, NP), ``s_rid`` (out, NP x 8),
+       ``s_rdata`` (out, NP x DW), ``s_rresp`` (out, NP x 2), ``s_rlast`` (out, NP)
+   * - AXI4 master read address
+     - ``m_arvalid`` (out), ``m_arready`` (in), ``m_arid`` (out, 6), ``m_araddr`` (out,
+       40), ``m_arlen`` (out, 8), ``m_arsize`` (out, 3), ``m_arburst`` (out, 2),
+       ``m_arcache`` (out, 4), ``m_arprot`` (out, 3)
+   * - AXI4 master read data
+     - ``m_rvalid`` (in), ``m_rready`` (out, always 1), ``m_rid`` (in, 6), ``m_rdata``
+       (in, MW), ``m_rresp`` (in, 2), ``m_rlast`` (in)
+   * - AXI4 master write address
+     - ``m_awvalid`` (out), ``m_awready`` (in), ``m_awid`` (out, 6), ``m_awaddr`` (out,
+       40), ``m_awlen`` (out, 8), ``m_awsize`` (out, 3), ``m_awburst`` (out, 2),
+       ``m_awcache`` (out, 4), ``m_awprot`` (out, 3)
+   * - AXI4 master write data
+     - ``m_wvalid`` (out), ``m_wready`` (in), ``m_wdata`` (out, MW), ``m_wstrb`` (out,
+       MW/8, always all ones), ``m_wlast`` (out), ``m_wuser`` (out, MW/64: poison bit per
+       64-bit word)
+   * - AXI4 master write response
+     - ``m_bvalid`` (in), ``m_bready`` (out, always 1), ``m_bid`` (in, 6), ``m_bresp``
+       (in, 2)
+   * - APB4 register port (``pclk``)
+     - ``psel``, ``penable``, ``pwrite`` (in, 1 each), ``paddr`` (in, 12), ``pwdata`` (in,
+       32), ``pstrb`` (in, 4), ``pprot`` (in, 3), ``pready`` (out, 1), ``prdata`` (out,
+       32), ``pslverr`` (out, 1)
+   * - Interrupt (``pclk``)
+     - ``irq`` (out, 1, level)
+   * - Q-channel (device side)
+     - ``qreqn`` (in, 1, asynchronous), ``qacceptn`` (out, 1), ``qdeny`` (out, 1),
+       ``qactive`` (out, 1)
+
+**AXI slave ports.** ``AxUSER`` is ``[11:0]`` PC hash, ``[14:12]`` partition ID,
+``[15]`` no-prefetch hint. Bursts are split at 64-byte line boundaries inside the cache;
+any AXI4 burst type, size and length is accepted, exclusive access through ``AxLOCK`` and
+AXI5 atomics through ``AWATOP``. ``s_arready``, ``s_awready`` and ``s_wready`` may depend
+combinationally on the same channel's inputs (``AxID`` is looked up in the per-ID
+ordering table in the cycle it is presented), as AXI permits.
+
+**AXI master port.** Every transaction is one line: a line-aligned INCR burst of
+``64 / (MW/8)`` beats of the full width (main two beats, smallest eight). Up to 64 (main)
+reads are in flight and their R beats may return in any order and interleave across IDs;
+``m_rready`` and ``m_bready`` are high at all times. ``m_arvalid``, ``m_awvalid`` and
+``m_wvalid`` are driven from registers and depend on no ready of the same cycle.
+``m_arvalid`` and ``m_awvalid`` are never high in the same cycle, so at most one address
+is taken a cycle; reads go first, except that writebacks go first while a victim buffer
+is at its high-water mark. The poison bits in ``m_wuser`` mark words that were
+uncorrectable in the cache; a memory that has no poison storage may ignore them, but then
+the error is not seen on a later read.
+Responses other than OKAY on R make the line not installed and reach the requesters; on
+B they are logged (see :doc:`errors`).
+
+Clocks and resets
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 20 64
+
+   * - Signal
+     - Frequency
+     - Use
+   * - ``clk``
+     - 500 MHz
+     - Everything but the APB slave and ``irq``: slave and master AXI ports, Q-channel.
+   * - ``pclk``
+     - 100 MHz
+     - APB4 and ``irq``. Asynchronous to ``clk``.
+   * - ``rst_n``
+     - reset of ``clk``
+     - Active low, asserted asynchronously, released synchronously inside the IP
+       (``gib_reset_sync``, two ``clk`` edges).
+   * - ``presetn``
+     - reset of ``pclk``
+     - As ``rst_n``, in the ``pclk`` domain.
+   * - ``test_en``
+     - static
+     - Forces every clock gate open for scan. With no clock gate built yet it has no
+       function.
+
+``rst_n`` and ``presetn`` are asserted together at power-on (:doc:`architecture`, Clock
+and reset domains). After the release of ``rst_n`` every bank sweeps its tags to invalid,
+one set a cycle (``sets_per_bank`` cycles: main 256, smallest 64); the slave ports hold
+``s_arready`` and ``s_awready`` low until every sweep has finished and the Q-channel has
+left reset (below). Every crossing between the two clocks goes through the synchronizer
+cells in ``rtl/common``; the timing constraints group the clocks as asynchronous and
+time no path between them.
+
+Units not built yet and tied outputs
+------------------------------------
+
+The first release's prefetcher (``gib_pf``), maintenance engine (``gib_maint``), power
+and quiesce controller (``gib_pwr``) and register block (``gib_regs``) are not built yet.
+They are absent from the top (no empty modules); the connections they would drive are
+tied to the values below.
+
+.. list-table:: Top-level outputs with fixed or reduced behaviour
+   :header-rows: 1
+   :widths: 16 24 60
+
+   * - Output
+     - Value
+     - Meaning for the integrator
+   * - ``pready``
+     - 1
+     - Every APB access completes in its first access cycle (no wait state).
+   * - ``prdata``
+     - 0
+     - Reads return zero.
+   * - ``pslverr``
+     - 1
+     - Every APB access ends with an error; writes have no effect.
+   * - ``irq``
+     - 0
+     - No interrupt; errors are not logged anywhere.
+   * - ``qacceptn``
+     - register, low in reset
+     - Rises once the synchronised ``qreqn`` is high and every bank has finished its reset
+       tag sweep (Q_EXIT to Q_RUN), then never falls: a quiescence request is never
+       accepted, since accepting without draining the cache would lose dirty lines. If
+       ``qreqn`` is low when reset is released the device stays in Q_STOPPED, with the
+       slave ports held, until ``qreqn`` rises.
+   * - ``qdeny``
+     - register, low in reset
+     - In Q_RUN, rises three ``clk`` edges after ``qreqn`` falls (two synchronizer
+       stages and the output register: Q_DENIED) and falls three edges after ``qreqn``
+       rises again (Q_CONTINUE, back to Q_RUN). Every quiescence request is denied.
+   * - ``qactive``
+     - 1
+     - The cache always reports activity, so a power controller that follows it never
+       requests quiescence.
+
+Inside the top, the absent units' inputs to the built ones are tied as follows:
+
+- Register block: the configuration registers are constants: every partition may
+  allocate into every way, every port weight is 1, every way is enabled, prefetching
+  (``pf_enable``), clock gating (``cg_enable``) and retention are off, every other field
+  is zero. Error events, performance events and the memory interface's drop count have no
+  destination.
+- Prefetcher: no prefetch request (``pf_req.valid`` low); the banks' prefetch events are
+  not used.
+- Maintenance engine: no maintenance request to any bank.
+- Power and quiesce controller: bank RAMs powered and never in retention, every way
+  powered; no clock gate, so every bank runs on ``clk``; the ports are held while any
+  bank sweeps its tags and while ``qacceptn`` is low (reset, Q_EXIT, Q_STOPPED). A denied
+  request does not hold the ports.
+
+File lists and defines
+----------------------
+
+Read the file lists in this order (each ``.f`` holds one path per line, relative to the
+repository root, in dependency order):
+
+.. code-block:: text
+
+   rtl/pkg/gib_pkg.f          shared package
+   rtl/if/gib_if.f            unit interfaces
+   rtl/common/gib_common_a.f  flow-control cells (FIFO, slices, arbiters, credits, muxes)
+   rtl/common/gib_common_b.f  RAM wrappers, clock gate, synchronizers, SECDED
+   rtl/port/gib_port.f        slave port
+   rtl/xbar/gib_xbar.f        request and response crossbars
+   rtl/bank/gib_bank.f        bank (tag pipeline, data array, MSHRs, victim buffer)
+   rtl/mem/gib_mem.f          memory interface
+   rtl/top/gib_top.f          gib_l2c_top
+
+Without defines the RAM wrappers and the clock gate are behavioural simulation models.
+With ``GIB_ASAP7`` defined they map onto the ASAP7 platform's cells and RAM macros (arrays
+above 4,096 bits onto the one-port ``fakeram7_*`` and 1R1W ``fakeregfile_*`` macros,
+smaller ones onto flops); the macros' Verilog views are black boxes of the platform. The
+bound checkers under ``dv/assert/`` are for simulation only.
+
+Running the checks
+------------------
+
+Every target is run from the repository root and writes under ``build/``; each prints one
+line per check and a summary, and fails if any check failed or could not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Command
+     - What it does
+   * - ``make lint``
+     - Verilator ``--lint-only -Wall`` and slang on every lint top (``gib_l2c_top`` and
+       each unit) in both configurations, with the waivers in ``lint/*.vlt`` (each with its
+       reason); Verible's format check and a 100-column check on every SystemVerilog file.
+   * - ``make test``
+     - Builds (Verilator) and runs every registered unit and top-level test; known-failing
+       tests (``dv/tests/known_failing.txt``) run and are reported apart.
+   * - ``make test-one T=name``
+     - One test, e.g. ``T=top_smoke`` or ``T=mem_if_client``; log in
+       ``build/test/<name>/run.log``.
+   * - ``make elab``
+     - Yosys ``read_slang`` of ``gib_l2c_top`` in both configurations: no undriven bit, no
+       latch outside the clock gate, no combinational loop, no multiply driven net. The
+       main configuration takes about 7 minutes and 8 GB of memory.
+   * - ``make synth [CONFIG=name]``
+     - OpenROAD flow synthesis on ASAP7 (default the main configuration), then static
+       timing at the slow and fast corners and a summary.
+   * - ``make pnr``
+     - The smallest configuration through the whole layout flow, with timing at both
+       corners of the routed result.
+
+``VERILATOR_JOBS=N`` sets the compile parallelism of test builds (default 2). Verilator,
+slang, Verible, Yosys with ``read_slang`` and, for synthesis and layout, the OpenROAD flow
+scripts (``FLOW_HOME``) with the ASAP7 platform must be on the path.
+
+Timing constraints
+------------------
+
+``syn/gib_l2c.sdc`` defines ``clk`` (2,000 ps) and ``pclk`` (10,000 ps) as asynchronous
+clock groups and puts an input and output delay of 30 % of the period on every port,
+relative to the clock of its interface (``pclk``: the APB signals and ``irq``; ``clk``:
+all others). The integrator's own constraints should keep at least the remaining 70 % of
+a period for the logic inside the block on every port. ``qreqn`` is asynchronous and
+synchronised inside; the constraint on it only bounds its wire delay.
