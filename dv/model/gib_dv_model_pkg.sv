@@ -1,0 +1,17 @@
+// gib_dv_model_pkg: transaction-level reference model, one class per file.
+//
+// Function: gib_ref_byte (values one byte may hold), gib_ref_read (a read in flight),
+//   gib_ref_model (the memory image as seen through the cache). Class files are included with
+//   paths relative to the repository root.
+// Latency, handshakes: none.
+package gib_dv_model_pkg;
+  import gib_dv_agents_pkg::gib_dv_log;
+  // Testbench arithmetic mixes 32-bit counts with 64-bit addresses on purpose.
+  /* verilator lint_off WIDTHEXPAND */
+  /* verilator lint_off WIDTHTRUNC */
+  `include "dv/model/gib_ref_byte.sv"
+  `include "dv/model/gib_ref_read.sv"
+  `include "dv/model/gib_ref_model.sv"
+  /* verilator lint_on WIDTHTRUNC */
+  /* verilator lint_on WIDTHEXPAND */
+endpackage

@@ -1,0 +1,165 @@
+// gib_tb_env: the top-level verification environment of gib_l2c_top.
+//
+// Function: one AXI master agent per slave port, the AXI memory slave on the master port, the
+//   APB4 and Q-channel agents, the reference model and its scoreboard, coverage and a burst
+//   generator per port width. Functions for tests: reset, waiting for quiet, line addresses of a
+//   chosen bank and set (the specification's bank hash, gib_pkg::line_of/bank_of/set_of), the
+//   final read-back of every touched line, and the cycle counter.
+// Timing: start() forks every agent's per-cycle process; the scoreboard runs the model once
+//   per cycle from the testbench top (falling clk edge, after every agent has stepped).
+class gib_tb_env;
+  gib_pkg::cfg_t                       cfg;
+  int unsigned                         np;
+  int unsigned                         port_bytes;
+  int unsigned                         mem_bytes;
+  virtual gib_tb_ctrl_if               ctrl;
+  gib_dv_agents_pkg::gib_axi_master    masters    [];
+  gib_dv_agents_pkg::gib_axi_mem_slave mem;
+  gib_dv_agents_pkg::gib_apb_master    apb;
+  gib_dv_agents_pkg::gib_qch_agent     qch;
+  gib_dv_agents_pkg::gib_axi_seq       seq;
+  gib_dv_agents_pkg::gib_axi_cov       cov;
+  gib_dv_model_pkg::gib_ref_model      model;
+  gib_tb_scoreboard                    sb;
+  longint                              cyc;
+
+  function new(gib_pkg::cfg_t cfg_i, virtual gib_tb_ctrl_if ctrl_i, virtual gib_axi_if mem_vif,
+               virtual gib_apb_if apb_vif, virtual gib_qch_if qch_vif);
+    cfg        = cfg_i;
+    ctrl       = ctrl_i;
+    np         = cfg.num_ports;
+    port_bytes = cfg.port_data_w / 8;
+    mem_bytes  = cfg.mem_data_w / 8;
+    cyc        = 0;
+    model      = new();
+    sb         = new(model);
+    cov        = new(cfg);
+    seq        = new(port_bytes);
+    // diagnosis only: +wrap_max_bytes=N limits random WRAP bursts to N-byte containers
+    if ($value$plusargs("wrap_max_bytes=%d", seq.wrap_max_bytes))
+      gib_dv_log::info("env", $sformatf("WRAP bursts limited to %0d bytes", seq.wrap_max_bytes));
+    masters = new[np];
+    mem     = new("memory", mem_vif, mem_bytes);
+    mem.obs.push_back(sb);
+    mem.cov           = cov;
+    mem.expect_rready = 1'b1;  // fills are never backpressured (architecture, section 6)
+    apb               = new("apb", apb_vif);
+    qch               = new("qchannel", qch_vif);
+  endfunction
+
+  // The master agent of slave port p (called once per port before start())
+  function void add_port(int unsigned p, virtual gib_axi_if vif);
+    masters[p] = new($sformatf("port%0d", p), p, vif, port_bytes);
+    masters[p].obs.push_back(sb);
+    masters[p].cov = cov;
+  endfunction
+
+  task start();
+    ctrl.rst_n   <= 1'b0;
+    ctrl.presetn <= 1'b0;
+    ctrl.test_en <= 1'b0;
+    apb.drive_idle();
+    foreach (masters[p]) begin
+      automatic int unsigned k = p;
+      fork
+        masters[k].run();
+      join_none
+    end
+    fork
+      mem.run();
+      qch.monitor();
+    join_none
+  endtask
+
+  // Called by the testbench top once per cycle after every agent has stepped
+  function void tick();
+    cyc++;
+    sb.tick(masters[0].cyc);
+  endfunction
+
+  task cycles(int unsigned n);
+    repeat (n) @(posedge ctrl.clk);
+  endtask
+
+  // Both resets low for n cycles; the model adopts the memory image while they are low
+  task reset(int unsigned n, bit adopt_memory);
+    @(posedge ctrl.clk);
+    ctrl.rst_n   <= 1'b0;
+    ctrl.presetn <= 1'b0;
+    repeat (n) @(posedge ctrl.clk);
+    if (adopt_memory) model.reset_to_memory(mem);
+    ctrl.rst_n   <= 1'b1;
+    ctrl.presetn <= 1'b1;
+    repeat (2) @(posedge ctrl.clk);
+  endtask
+
+  function bit all_idle();
+    foreach (masters[p]) if (!masters[p].idle()) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Waits until every port has completed its bursts; logs a hang after max_cycles
+  task wait_idle(longint max_cycles, string what);
+    longint n;
+    n = 0;
+    while (!all_idle() && n < max_cycles) begin
+      @(posedge ctrl.clk);
+      n++;
+    end
+    if (!all_idle()) begin
+      foreach (masters[p]) begin
+        if (masters[p].idle()) continue;
+        gib_dv_log::error("env", $sformatf(
+                          "%s: port %0d not idle after %0d cycles (%0d reads, %0d writes out)",
+                          what,
+                          p,
+                          max_cycles,
+                          masters[p].rd_outstanding,
+                          masters[p].wr_outstanding
+                          ));
+        gib_dv_log::info("env", $sformatf("port %0d: %s", p, masters[p].state()));
+      end
+    end
+  endtask
+
+  // Byte address of line 'tag' of a set of a bank, by the specification's hash
+  function longint line_addr(int unsigned bank, int unsigned set, longint tag);
+    logic [gib_pkg::LINE_ADDR_W-1:0] la;
+    la = gib_pkg::line_of(cfg, gib_pkg::LINE_ADDR_W'(tag), gib_pkg::SET_IDX_W'(set),
+                          gib_pkg::BANK_IDX_W'(bank));
+    if (gib_pkg::bank_of(cfg, la) != bank || gib_pkg::set_of(cfg, la) != set)
+      gib_dv_log::error("env", $sformatf("line_of/bank_of mismatch for %09h", la));
+    return longint'(la) << 6;
+  endfunction
+
+  function int unsigned bank_of_addr(longint a);
+    return gib_pkg::bank_of(cfg, gib_pkg::LINE_ADDR_W'(a >> 6));
+  endfunction
+
+  // Reads every touched line back through the cache, spread over the ports
+  task readback(string what);
+    longint q[$];
+    model.touched_lines(q);
+    foreach (masters[p]) begin
+      masters[p].ar_delay_max = 1;
+      masters[p].rready_pct   = 90;
+    end
+    foreach (q[i]) masters[i%np].issue(seq.line(1'b0, q[i] << 6, 8'(i % 4)));
+    wait_idle(200000 + 200 * q.size(), {what, " read-back"});
+    gib_dv_log::info("env", $sformatf("%s: read back %0d lines", what, q.size()));
+  endtask
+
+  // Zero delays and no backpressure on every port (performance tests)
+  function void set_full_speed();
+    foreach (masters[p]) begin
+      masters[p].ar_delay_max = 0;
+      masters[p].aw_delay_max = 0;
+      masters[p].w_delay_max  = 0;
+      masters[p].rready_pct   = 100;
+      masters[p].bready_pct   = 100;
+    end
+    mem.arready_pct = 100;
+    mem.awready_pct = 100;
+    mem.wready_pct  = 100;
+  endfunction
+endclass

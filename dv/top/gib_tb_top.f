@@ -1,0 +1,9 @@
+dv/agents/gib_axi_if.sv
+dv/agents/gib_apb_if.sv
+dv/agents/gib_qch_if.sv
+dv/agents/gib_dv_agents_pkg.sv
+dv/model/gib_dv_model_pkg.sv
+dv/top/gib_tb_ctrl_if.sv
+dv/top/gib_tb_bank_cov.sv
+dv/top/gib_tb_pkg.sv
+dv/top/tb_gib_l2c.sv

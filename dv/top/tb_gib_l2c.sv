@@ -1,0 +1,386 @@
+// tb_gib_l2c: top-level testbench of gib_l2c_top.
+//
+// Function: instantiates gib_l2c_top #(.CONFIG(CONFIG)) with an AXI master agent on every slave
+//   port, the AXI memory slave on the master port, APB4 and Q-channel agents, clk (2 ns
+//   period) and pclk (10 ns, unrelated phase), the resets, and a data RAM test backdoor. The
+//   test is chosen with +test=NAME (smoke, random, memerr, reset, tieoff, evict, victim_poison,
+//   perf_hit_latency, perf_hit_bw, perf_miss_bw), the seed with +seed=N (default 1), the cycle
+//   watchdog with +max_cycles=N. Prints exactly one line TEST PASSED or TEST FAILED: <reason>,
+//   then $finish.
+// Timing: agents step at rising clk edges; the reference model runs at falling edges.
+module tb_gib_l2c #(
+    parameter string CONFIG = "datacenter_nvme"
+);
+  localparam gib_pkg::cfg_t CFG = gib_pkg::cfg_by_name(CONFIG);
+  localparam int unsigned NP = CFG.num_ports;
+  localparam int unsigned DW = CFG.port_data_w;
+  localparam int unsigned MW = CFG.mem_data_w;
+
+  // Clocks
+  logic clk = 1'b0;
+  logic pclk = 1'b0;
+  always #1ns clk = ~clk;
+  initial begin
+    #3.3ns;
+    forever #5ns pclk = ~pclk;
+  end
+
+  // Reset and control, driven by the environment
+  gib_tb_ctrl_if ctrl (
+      .clk (clk),
+      .pclk(pclk)
+  );
+  logic rst_n;
+  logic presetn;
+  assign rst_n   = ctrl.rst_n;
+  assign presetn = ctrl.presetn;
+
+  // Agent interfaces
+  gib_axi_if s_if[NP] (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  gib_axi_if m_if (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  gib_apb_if apb_if (
+      .pclk   (pclk),
+      .presetn(presetn)
+  );
+  gib_qch_if q_if (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  // Flat top-level signals
+  logic [   NP-1:0]           s_awvalid;
+  logic [   NP-1:0]           s_awready;
+  logic [   NP-1:0][     7:0] s_awid;
+  logic [   NP-1:0][    39:0] s_awaddr;
+  logic [   NP-1:0][     7:0] s_awlen;
+  logic [   NP-1:0][     2:0] s_awsize;
+  logic [   NP-1:0][     1:0] s_awburst;
+  logic [   NP-1:0]           s_awlock;
+  logic [   NP-1:0][     3:0] s_awcache;
+  logic [   NP-1:0][     2:0] s_awprot;
+  logic [   NP-1:0][    15:0] s_awuser;
+  logic [   NP-1:0][     5:0] s_awatop;
+  logic [   NP-1:0]           s_wvalid;
+  logic [   NP-1:0]           s_wready;
+  logic [   NP-1:0][  DW-1:0] s_wdata;
+  logic [   NP-1:0][DW/8-1:0] s_wstrb;
+  logic [   NP-1:0]           s_wlast;
+  logic [   NP-1:0]           s_bvalid;
+  logic [   NP-1:0]           s_bready;
+  logic [   NP-1:0][     7:0] s_bid;
+  logic [   NP-1:0][     1:0] s_bresp;
+  logic [   NP-1:0]           s_arvalid;
+  logic [   NP-1:0]           s_arready;
+  logic [   NP-1:0][     7:0] s_arid;
+  logic [   NP-1:0][    39:0] s_araddr;
+  logic [   NP-1:0][     7:0] s_arlen;
+  logic [   NP-1:0][     2:0] s_arsize;
+  logic [   NP-1:0][     1:0] s_arburst;
+  logic [   NP-1:0]           s_arlock;
+  logic [   NP-1:0][     3:0] s_arcache;
+  logic [   NP-1:0][     2:0] s_arprot;
+  logic [   NP-1:0][    15:0] s_aruser;
+  logic [   NP-1:0]           s_rvalid;
+  logic [   NP-1:0]           s_rready;
+  logic [   NP-1:0][     7:0] s_rid;
+  logic [   NP-1:0][  DW-1:0] s_rdata;
+  logic [   NP-1:0][     1:0] s_rresp;
+  logic [   NP-1:0]           s_rlast;
+  logic                       m_arvalid;
+  logic                       m_arready;
+  logic [      5:0]           m_arid;
+  logic [     39:0]           m_araddr;
+  logic [      7:0]           m_arlen;
+  logic [      2:0]           m_arsize;
+  logic [      1:0]           m_arburst;
+  logic [      3:0]           m_arcache;
+  logic [      2:0]           m_arprot;
+  logic                       m_rvalid;
+  logic                       m_rready;
+  logic [      5:0]           m_rid;
+  logic [   MW-1:0]           m_rdata;
+  logic [      1:0]           m_rresp;
+  logic                       m_rlast;
+  logic                       m_awvalid;
+  logic                       m_awready;
+  logic [      5:0]           m_awid;
+  logic [     39:0]           m_awaddr;
+  logic [      7:0]           m_awlen;
+  logic [      2:0]           m_awsize;
+  logic [      1:0]           m_awburst;
+  logic [      3:0]           m_awcache;
+  logic [      2:0]           m_awprot;
+  logic                       m_wvalid;
+  logic                       m_wready;
+  logic [   MW-1:0]           m_wdata;
+  logic [ MW/8-1:0]           m_wstrb;
+  logic                       m_wlast;
+  logic [MW/64-1:0]           m_wuser;
+  logic                       m_bvalid;
+  logic                       m_bready;
+  logic [      5:0]           m_bid;
+  logic [      1:0]           m_bresp;
+
+  // Slave ports: agent interface <-> flat arrays
+  for (genvar p = 0; p < NP; p++) begin : g_port
+    assign s_awvalid[p]    = s_if[p].awvalid;
+    assign s_if[p].awready = s_awready[p];
+    assign s_awid[p]       = s_if[p].awid;
+    assign s_awaddr[p]     = s_if[p].awaddr;
+    assign s_awlen[p]      = s_if[p].awlen;
+    assign s_awsize[p]     = s_if[p].awsize;
+    assign s_awburst[p]    = s_if[p].awburst;
+    assign s_awlock[p]     = s_if[p].awlock;
+    assign s_awcache[p]    = s_if[p].awcache;
+    assign s_awprot[p]     = s_if[p].awprot;
+    assign s_awuser[p]     = s_if[p].awuser;
+    assign s_awatop[p]     = s_if[p].awatop;
+    assign s_wvalid[p]     = s_if[p].wvalid;
+    assign s_if[p].wready  = s_wready[p];
+    assign s_wdata[p]      = s_if[p].wdata[DW-1:0];
+    assign s_wstrb[p]      = s_if[p].wstrb[DW/8-1:0];
+    assign s_wlast[p]      = s_if[p].wlast;
+    assign s_if[p].bvalid  = s_bvalid[p];
+    assign s_bready[p]     = s_if[p].bready;
+    assign s_if[p].bid     = s_bid[p];
+    assign s_if[p].bresp   = s_bresp[p];
+    assign s_arvalid[p]    = s_if[p].arvalid;
+    assign s_if[p].arready = s_arready[p];
+    assign s_arid[p]       = s_if[p].arid;
+    assign s_araddr[p]     = s_if[p].araddr;
+    assign s_arlen[p]      = s_if[p].arlen;
+    assign s_arsize[p]     = s_if[p].arsize;
+    assign s_arburst[p]    = s_if[p].arburst;
+    assign s_arlock[p]     = s_if[p].arlock;
+    assign s_arcache[p]    = s_if[p].arcache;
+    assign s_arprot[p]     = s_if[p].arprot;
+    assign s_aruser[p]     = s_if[p].aruser;
+    assign s_if[p].rvalid  = s_rvalid[p];
+    assign s_rready[p]     = s_if[p].rready;
+    assign s_if[p].rid     = s_rid[p];
+    assign s_if[p].rdata   = 256'(s_rdata[p]);
+    assign s_if[p].rresp   = s_rresp[p];
+    assign s_if[p].rlast   = s_rlast[p];
+  end
+
+  // Master port: flat signals <-> memory slave interface
+  assign m_if.arvalid = m_arvalid;
+  assign m_arready    = m_if.arready;
+  assign m_if.arid    = 8'(m_arid);
+  assign m_if.araddr  = m_araddr;
+  assign m_if.arlen   = m_arlen;
+  assign m_if.arsize  = m_arsize;
+  assign m_if.arburst = m_arburst;
+  assign m_if.arcache = m_arcache;
+  assign m_if.arprot  = m_arprot;
+  assign m_rvalid     = m_if.rvalid;
+  assign m_if.rready  = m_rready;
+  assign m_rid        = m_if.rid[5:0];
+  assign m_rdata      = m_if.rdata[MW-1:0];
+  assign m_rresp      = m_if.rresp;
+  assign m_rlast      = m_if.rlast;
+  assign m_if.awvalid = m_awvalid;
+  assign m_awready    = m_if.awready;
+  assign m_if.awid    = 8'(m_awid);
+  assign m_if.awaddr  = m_awaddr;
+  assign m_if.awlen   = m_awlen;
+  assign m_if.awsize  = m_awsize;
+  assign m_if.awburst = m_awburst;
+  assign m_if.awcache = m_awcache;
+  assign m_if.awprot  = m_awprot;
+  assign m_if.wvalid  = m_wvalid;
+  assign m_wready     = m_if.wready;
+  assign m_if.wdata   = 256'(m_wdata);
+  assign m_if.wstrb   = 32'(m_wstrb);
+  assign m_if.wlast   = m_wlast;
+  assign m_if.wuser   = 4'(m_wuser);
+  assign m_bvalid     = m_if.bvalid;
+  assign m_if.bready  = m_bready;
+  assign m_bid        = m_if.bid[5:0];
+  assign m_bresp      = m_if.bresp;
+  assign m_if.arlock  = 1'b0;
+  assign m_if.aruser  = '0;
+  assign m_if.awlock  = 1'b0;
+  assign m_if.awuser  = '0;
+  assign m_if.awatop  = '0;
+
+  gib_l2c_top #(
+      .CONFIG(CONFIG)
+  ) u_dut (
+      // Clocks and resets
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .pclk     (pclk),
+      .presetn  (presetn),
+      .test_en  (ctrl.test_en),
+      // AXI4 slave ports
+      .s_awvalid(s_awvalid),
+      .s_awready(s_awready),
+      .s_awid   (s_awid),
+      .s_awaddr (s_awaddr),
+      .s_awlen  (s_awlen),
+      .s_awsize (s_awsize),
+      .s_awburst(s_awburst),
+      .s_awlock (s_awlock),
+      .s_awcache(s_awcache),
+      .s_awprot (s_awprot),
+      .s_awuser (s_awuser),
+      .s_awatop (s_awatop),
+      .s_wvalid (s_wvalid),
+      .s_wready (s_wready),
+      .s_wdata  (s_wdata),
+      .s_wstrb  (s_wstrb),
+      .s_wlast  (s_wlast),
+      .s_bvalid (s_bvalid),
+      .s_bready (s_bready),
+      .s_bid    (s_bid),
+      .s_bresp  (s_bresp),
+      .s_arvalid(s_arvalid),
+      .s_arready(s_arready),
+      .s_arid   (s_arid),
+      .s_araddr (s_araddr),
+      .s_arlen  (s_arlen),
+      .s_arsize (s_arsize),
+      .s_arburst(s_arburst),
+      .s_arlock (s_arlock),
+      .s_arcache(s_arcache),
+      .s_arprot (s_arprot),
+      .s_aruser (s_aruser),
+      .s_rvalid (s_rvalid),
+      .s_rready (s_rready),
+      .s_rid    (s_rid),
+      .s_rdata  (s_rdata),
+      .s_rresp  (s_rresp),
+      .s_rlast  (s_rlast),
+      .m_arvalid(m_arvalid),
+      .m_arready(m_arready),
+      .m_arid   (m_arid),
+      .m_araddr (m_araddr),
+      .m_arlen  (m_arlen),
+      .m_arsize (m_arsize),
+      .m_arburst(m_arburst),
+      .m_arcache(m_arcache),
+      .m_arprot (m_arprot),
+      .m_rvalid (m_rvalid),
+      .m_rready (m_rready),
+      .m_rid    (m_rid),
+      .m_rdata  (m_rdata),
+      .m_rresp  (m_rresp),
+      .m_rlast  (m_rlast),
+      .m_awvalid(m_awvalid),
+      .m_awready(m_awready),
+      .m_awid   (m_awid),
+      .m_awaddr (m_awaddr),
+      .m_awlen  (m_awlen),
+      .m_awsize (m_awsize),
+      .m_awburst(m_awburst),
+      .m_awcache(m_awcache),
+      .m_awprot (m_awprot),
+      .m_wvalid (m_wvalid),
+      .m_wready (m_wready),
+      .m_wdata  (m_wdata),
+      .m_wstrb  (m_wstrb),
+      .m_wlast  (m_wlast),
+      .m_wuser  (m_wuser),
+      .m_bvalid (m_bvalid),
+      .m_bready (m_bready),
+      .m_bid    (m_bid),
+      .m_bresp  (m_bresp),
+      // APB4
+      .psel     (apb_if.psel),
+      .penable  (apb_if.penable),
+      .pwrite   (apb_if.pwrite),
+      .paddr    (apb_if.paddr),
+      .pwdata   (apb_if.pwdata),
+      .pstrb    (apb_if.pstrb),
+      .pprot    (apb_if.pprot),
+      .pready   (apb_if.pready),
+      .prdata   (apb_if.prdata),
+      .pslverr  (apb_if.pslverr),
+      .irq      (apb_if.irq),
+      // Q-channel
+      .qreqn    (q_if.qreqn),
+      .qacceptn (q_if.qacceptn),
+      .qdeny    (q_if.qdeny),
+      .qactive  (q_if.qactive)
+  );
+
+  // Data RAM test backdoor: flips bits of a stored codeword in every way of one set (the RAM
+  // wrapper's behavioural model), for the uncorrectable-error tests
+  for (genvar b = 0; b < CFG.num_banks; b++) begin : g_bd_bank
+    for (genvar w = 0; w < CFG.num_ways; w++) begin : g_bd_way
+      always @(negedge clk) begin
+        if (ctrl.bd_flip && ctrl.bd_bank == b) begin
+          u_dut.g_bank[b].u_bank.u_data_array.g_way[w].u_ram.mem_q[ctrl.bd_set] =
+              u_dut.g_bank[b].u_bank.u_data_array.g_way[w].u_ram.mem_q[ctrl.bd_set] ^ ctrl.bd_xor;
+        end
+      end
+    end
+  end
+
+  // Environment and test
+  virtual gib_axi_if        port_vif   [NP];
+  gib_tb_pkg::gib_tb_env    env;
+  gib_tb_pkg::gib_test_base test;
+  longint                   cycle = 0;
+  longint                   max_cycles;
+
+  for (genvar p = 0; p < NP; p++) begin : g_vif
+    initial begin
+      #1ps;
+      port_vif[p] = s_if[p];
+    end
+  end
+
+  always @(posedge clk) begin
+    string why;
+    cycle <= cycle + 1;
+    if (cycle == max_cycles) begin
+      why = gib_dv_agents_pkg::gib_dv_log::first_error;
+      if (why == "") why = "no other error";
+      $display("TEST FAILED: watchdog: %0d cycles without completion (%s)", max_cycles, why);
+      $finish;
+    end
+  end
+
+  always @(negedge clk) if (env != null) env.tick();
+
+  initial begin
+    int unsigned seed;
+    string       name;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", name)) name = "smoke";
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 3000000;
+    void'($urandom(seed));
+    if (!gib_pkg::cfg_check(CFG)) $fatal(1, "illegal configuration %s", CONFIG);
+    #2ps;
+    env = new(CFG, ctrl, m_if, apb_if, q_if);
+    for (int unsigned p = 0; p < NP; p++) env.add_port(p, port_vif[p]);
+    test = gib_tb_pkg::new_test(name, env);
+    $display("tb_gib_l2c: configuration %s, test %s, seed %0d", CONFIG, name, seed);
+    env.start();
+    env.cycles(10);
+    ctrl.rst_n   <= 1'b1;
+    ctrl.presetn <= 1'b1;
+    env.cycles(2);
+    if (test == null) gib_dv_agents_pkg::gib_dv_log::error("tb", {"unknown test ", name});
+    else test.run();
+    env.cycles(20);
+    if (env.model.beats_checked == 0)
+      gib_dv_agents_pkg::gib_dv_log::error("tb", "no read beat was checked");
+    $display("tb_gib_l2c: %0d cycles, %0d beats and %0d bytes checked (%0d with several %s", cycle,
+             env.model.beats_checked, env.model.bytes_checked, env.model.bytes_ambiguous,
+             "allowed values)");
+    $display("tb_gib_l2c: %0d memory reads, %0d memory writes, %0d errors", env.sb.mem_rd_bursts,
+             env.sb.mem_wr_bursts, gib_dv_agents_pkg::gib_dv_log::errors);
+    if (gib_dv_agents_pkg::gib_dv_log::errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %s", gib_dv_agents_pkg::gib_dv_log::first_error);
+    $finish;
+  end
+endmodule
