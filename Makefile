@@ -58,7 +58,8 @@ VLT_COMMON := lint/gib_pkg.vlt lint/common_b.vlt
 waivers_of = $(VLT_COMMON) $($(1)_LINT_WAIVERS)
 SV_FILES := $(shell find rtl dv -name '*.sv' -o -name '*.svh' 2>/dev/null | sort)
 ELAB_ALL := $(sort $(ELAB_TOPS) $(foreach t,$(LINT_TOPS),$(if $(filter 1,$($(t)_ELAB)),$(t))))
-ELAB_DESIGN := $(ELAB_ALL)
+# Once the full top is registered it contains every unit, so it alone is the design checked.
+ELAB_DESIGN := $(if $(filter gib_l2c_top,$(ELAB_ALL)),gib_l2c_top,$(ELAB_ALL))
 
 # --- helpers --------------------------------------------------------------------------------
 # Sources of a top (the .sv entries of its file lists) and its configurations

@@ -22,11 +22,11 @@ log -header "Latches outside gib_clock_gate"
 select -list @bad_latches %co:+[Q] a:hdlname %i
 
 # check finds combinational loops ("found logic loop"), multiple conflicting drivers and wires
-# used without a driver; -assert makes any of them an error.
+# used without a driver; -assert makes any of them an error. It runs once (it is the slow pass on
+# the full design), after the undriven and latch lists above are in the log.
 flatten
 log -header "Structural check: loops, multiple drivers, wires without driver"
-check
+check -assert
 
 select -assert-none t:$anyseq
 select -assert-none @bad_latches
-check -assert
