@@ -603,8 +603,10 @@ at most 4,096 bits onto flops.
      - 2
      - flops
 
-The main configuration therefore has 128 RAM macros: 64 data RAMs holding 9,437,184 bits
-(the 1 MiB of data with its check bits) and 64 tag RAMs holding 589,824 bits. The smallest
+The main configuration therefore has 128 RAMs behind the wrapper: 64 data RAMs holding
+9,437,184 bits (the 1 MiB of data with its check bits) and 64 tag RAMs holding 589,824
+bits. The wrapper tiles each onto several platform macros (its header lists the shapes:
+four macros per data RAM and two per tag RAM), 384 macro instances in all. The smallest
 has its eight data RAMs as macros and its eight tag RAMs in flops. The
 pseudo-LRU state is a tree of ``num_ways - 1`` bits per set, kept in flops so that it can
 be read and written in T4 of every lookup without a RAM port conflict.

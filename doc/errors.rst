@@ -25,9 +25,9 @@ whether it raises the interrupt by default.
    * - Correctable data error (one bit in a word)
      - Corrected data, OKAY
      - Corrected word rewritten into the data RAM by a scrub step, which re-reads,
-       corrects and rewrites the line under its line lock (so a write between the
-       detection and the scrub is kept); a scrub that finds its queue full is dropped and
-       the word is corrected again on its next read. A victim or maintenance read writes
+       corrects and rewrites the line in one pass under the same-set hazard (so a write between the
+       detection and the scrub is kept); room in the scrub register is reserved at T3, so
+       no scrub is skipped. A victim or maintenance read writes
        the corrected data back to memory
      - ``ERR_ECC_CORRECTED``; corrected counter
      - status bit, enable 0

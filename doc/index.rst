@@ -27,4 +27,9 @@ Conventions used throughout:
    interfaces
    ordering
    errors
+   port
+   xbar
+   bank
+   mem
+   integration
    testplan

@@ -478,7 +478,7 @@ Write done: ``gib_wr_done_if``
        the write merged into, write into a poisoned word, illegal atomic).
 
 **Decision (when a write is done).** A write hit is done when its data RAM write (for a
-partial write, the write step of its read-modify-write) has been performed; a write that
+partial write, the D3 write of its one-pass read-modify-write) has been performed; a write that
 merged into an MSHR is done
 when the fill has been written, so that a memory read error can be reported on B; a
 full-line write miss is done when the line is installed; an atomic is done when its write

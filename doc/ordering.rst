@@ -135,8 +135,9 @@ order.
 waiting in the replay queue and return stale data, or a younger write could be performed
 before an older one and be overwritten.
 
-**Enforced by** ``gib_bank``: T3 compares the line address against every valid replay
-queue entry (a parallel compare over at most 16 entries).
+**Enforced by** ``gib_bank``: T4 compares the line address against every valid replay
+queue entry (a parallel compare over at most 16 entries) and sends a request whose line
+is found there to the replay queue behind the newest entry of that line.
 
 Hazards that send a request to the replay queue
 -----------------------------------------------
@@ -146,8 +147,8 @@ Hazards that send a request to the replay queue
 - its line has a pending MSHR and it may not merge (MSHR full of secondaries, the request
   is an atomic, or the MSHR does not install the line and the request is a write);
 - its line is in the victim buffer (until the entry's write response returns);
-- its line is locked (by an atomic, a read-modify-write, a scrub or poison write, or a
-  maintenance step), or its set is locked by a maintenance step;
+- its line is locked (by an atomic or a maintenance step), or its set is locked by a
+  maintenance step;
 - an older pass to the same set is still in T1 to T4 and will write a tag entry or reserve
   a victim way (allocation, fill, dirty-bit update, maintenance or atomic step, parity
   invalidation), so the younger pass would see stale tags;
@@ -181,19 +182,23 @@ block fills) or be lost.
 Data RAM access and read-modify-write
 -------------------------------------
 
-**Rule.** Each pass through the pipeline makes at most one data RAM access, in T4, to one
-way: the read of a hit, the write of a full-line write hit or of a fill, or the read of a
-dirty victim moving to the victim buffer. An operation that must read and then write a
-line (a partial write hit, an atomic, a scrub of a corrected word, a poison write) takes
-two passes: the first reads the line, takes the line lock and leaves the merged line in a
-write-back register; the second, a write step, writes the line and releases the lock.
-While the lock is held every other request to the line replays.
+**Rule.** The data RAM of a way sees at most one access a cycle. A pass reads it in T4
+(the read of a hit, of a line to be merged, or of a dirty victim moving to the victim
+buffer) and writes it in D3, three cycles later (a fill, a full-line write, or the merged
+line of a read-modify-write). An operation that must read and then write a line (a
+partial write hit, a scrub of a corrected word, a poison write) does both in one pass: T4
+reads the line, D1 and D2 decode and correct it, D2 merges the bytes by strobe and
+re-encodes the touched words, and D3 writes the whole line. A pass that writes a tag entry
+or the data RAM sets a tag write bubble: T1 takes nothing in the next cycle, and that
+empty slot is in T4 when the writing pass is in D3, so the D3 write never meets a T4 read.
+While the pass is in T4 to D2, every younger request to the same set replays (same-set
+hazard), so none can read the line before the write lands.
 
-**Hazard.** The data RAM has one port and no write mask. Without the lock, a younger
-request to the line could read the line before the older write step and return stale data,
-or a younger partial write could merge into stale data and then overwrite the older
-write's bytes (a lost update). With at most one access per pass, two passes never compete
-for one RAM port in a cycle.
+**Hazard.** The data RAM has one port and no write mask. Without the same-set hazard, a
+younger request to the line could read the line before the older D3 write and return
+stale data, or a younger partial write could merge into stale data and then overwrite the
+older write's bytes (a lost update). Without the bubble, a T4 read and a D3 write would
+compete for the one RAM port in a cycle.
 
 **Enforced by** ``gib_bank``.
 
@@ -201,8 +206,8 @@ Pipeline input priority
 -----------------------
 
 **Rule.** Each cycle the tag pipeline takes one pass from, in order of priority: a fill;
-an eligible replay; a maintenance or atomic step (including the write step of a
-read-modify-write, scrub or poison write, and the tag initialisation sweep); a new demand
+an eligible replay; a maintenance or atomic step (including a scrub rewrite or re-fetch
+and the tag initialisation sweep); a new demand
 request from the input queue; a prefetch from the input queue.
 
 **Hazard.** Fills have no ready and release MSHRs, on which every replayed miss waits;
@@ -222,9 +227,10 @@ the MSHR's merge buffer by strobe; at the fill the merge buffer overlays the mem
 the line is installed (dirty if any write merged) and every target is answered from the
 merged line. The writes of one MSHR are thus ordered before its reads; an exclusive write
 checks the monitor when it merges. A full-line write miss installs without reading memory:
-it allocates an MSHR (choosing the victim and moving a dirty victim out in that pass) that
-sends no miss request, and a fill step in a later pass, at fill priority, writes the line,
-so that no pass needs two data RAM accesses.
+it installs the tag at T4 of its own pass (choosing the victim way, whose dirty line is
+read at T4 and moves to the victim buffer) and writes the whole line in D3 of that pass,
+like a read-modify-write (Data RAM access and read-modify-write), without an MSHR and
+without a miss request.
 A read miss with ``read_alloc`` clear allocates an MSHR that returns the data without
 installing it and reserves no way.
 
@@ -279,10 +285,15 @@ done only after ``BRESP``).
 Writes over reads past high water
 ---------------------------------
 
-**Rule.** The memory interface issues at most one master address (AR or AW) per cycle.
-Reads have priority, except while any bank's victim-buffer occupancy is at or above
-``CFG.victim_high_water`` (``vb_high_water``), when writebacks have priority. The victim
-buffer otherwise drains independently of reads.
+**Rule.** The memory interface has at most one master address (AR or AW) valid at a
+time, so the slave never takes an AR and an AW in one cycle. Reads have priority, except
+while any bank's victim-buffer occupancy is at or above ``CFG.victim_high_water``
+(``vb_high_water``), when writebacks have priority. Apart from that choice of the next
+address, the victim buffer drains independently of reads: a writeback waits neither for a
+read's data nor for a fill, and once its AW is taken its W beats and its write response
+proceed whatever the read channel does. An address the slave has not yet taken stays
+valid (AXI), so a slave that holds ``ARREADY`` low also delays the next writeback's AW,
+and one that holds ``AWREADY`` low delays the next AR.
 
 **Hazard.** A steady read-miss stream would starve writebacks, the victim buffers would
 fill, and every miss with a dirty victim would replay: a livelock of the write-back path

@@ -9,9 +9,10 @@ Status
 ------
 
 This plan lists every feature of the first release with the tests that cover it and its
-cover points. **No test of this plan exists yet: every row is "planned".** The status
-column is updated as each test lands and passes in ``make test``; a test that fails stays
-in the suite and in the known-issues list.
+cover points. The status column names the registered tests (``make test-one T=<name>``)
+that cover a row and whether they pass in ``make test``; "planned" means no test exists
+yet, mostly because the unit it needs is not built. A test that fails stays in the suite,
+in ``dv/tests/known_failing.txt`` and in the README's known issues.
 
 Method
 ------
@@ -57,72 +58,73 @@ Unit tests
    * - ``tb_gib_fifo`` (depths 1, 3, 4, both fall-through settings)
      - against a queue model under random push/pop; full and empty rules; count
      - full, empty, push at full with pop, fall-through pop
-     - planned
+     - passes: ``fifo``
    * - ``tb_gib_reg_slice``, ``tb_gib_skid_buffer``
      - order, no loss or duplication under random backpressure; full throughput;
        ``in_ready`` registered (skid)
      - stall, back-to-back
-     - planned
+     - passes: ``reg_slice``, ``skid_buffer``
    * - ``tb_gib_rr_arbiter``, ``tb_gib_wrr_arbiter``
      - one-hot grant; grant within N (round-robin); grant shares match weights over a
        long window; holder drop moves the pointer
      - each weight value, weight 0
-     - planned
+     - passes: ``rr_arbiter``, ``wrr_arbiter``
    * - ``tb_gib_credit_counter``
      - count against a model; take and give together
      - zero, full, take with give
-     - planned
+     - passes: ``credit_counter``
    * - ``tb_gib_onehot_mux``, ``tb_gib_prio_enc``, ``tb_gib_lzc``
      - exhaustive (small N) or random against a reference function
      - zero input, every index
-     - planned
+     - passes: ``onehot_mux``, ``prio_enc``, ``lzc``
    * - ``tb_gib_ram_1p``, ``tb_gib_ram_1r1w``
      - read after write, read hold, same-address read/write old data, retention keeps
        contents, power off loses them
      - retain, power off, back-to-back
-     - planned
+     - passes: ``ram_1p``, ``ram_1r1w``
    * - ``tb_gib_clock_gate``
      - no glitch on ``gclk`` for ``en`` changing in either phase; ``test_en`` forces on
      - en rise/fall in each phase
-     - planned
+     - passes: ``clock_gate``
    * - ``tb_gib_sync_2ff``, ``tb_gib_reset_sync``, ``tb_gib_pulse_sync``,
        ``tb_gib_handshake_sync``
      - two asynchronous clocks with random ratios and phases: latency bounds, each pulse
        once, every word once in order unchanged; asynchronous assert, synchronous
        release
      - clock ratios below and above 1
-     - planned
+     - passes: ``sync_2ff``, ``reset_sync``, ``pulse_sync``, ``handshake_sync``
    * - ``tb_gib_secded``
      - encoder against an independent H-matrix table; every single-bit error corrected
        (72 positions, random data); every double-bit error detected; poison always
        uncorrectable; pipelined and combinational decoders
      - each error position, poison
-     - planned
+     - passes: ``secded``
    * - ``tb_gib_port``
      - one port against a crossbar-and-bank model with random return order and delay:
        burst split, slots, per-ID order, non-interleaved R, B after all lines, worst
        response, local SLVERR completion, atomics and exclusive encoding, hold and busy,
        wake timing
      - see AXI features below
-     - planned
+     - passes: ``port_*`` (44 tests, both configurations)
    * - ``tb_gib_req_xbar``, ``tb_gib_rsp_xbar``
      - bank select by hash, weighted shares, credits never exceeded, per-port-per-bank
        order, prefetch only with no port request and two credits, response routing,
        halves kept together
      - credit zero, all ports on one bank, weights
-     - planned
+     - passes: ``req_xbar*``, ``rsp_xbar*``
    * - ``tb_gib_bank``
      - one bank against a flit driver and a memory-interface model with the reference
        model: lookup, merge, replay causes, victims, fills, ECC, atomics, exclusives,
        maintenance steps, events
      - see bank features below
-     - planned
+     - passes except the known-failing ``bank_atomic*``, ``bank_excl*``, ``bank_maint*`` (units
+       not built) and ``bank_eccwr*`` (open defect)
    * - ``tb_gib_mem_if``
      - against the AXI memory model: one AR per miss with ``ARID`` = MSHR index, fill
        assembly with interleaved out-of-order beats, writebacks with poison in
        ``WUSER``, write ledger, error propagation, write priority past high water
      - interleave depth, high water, errors
-     - planned
+     - passes: ``mem_if*``
 
 Top-level tests
 ---------------
@@ -139,28 +141,29 @@ Top-level tests
      - Directed: read miss, read hit, write hit, write miss, eviction with writeback,
        one burst spanning banks, through every unit end to end
      - both
-     - planned
+     - passes: ``top_smoke``, ``top_smoke_client``, ``top_evict``, ``top_evict_client``
    * - ``tb_top_random``
      - Random traffic on all ports (mixed operations, burst types, sizes, IDs, AxUSER,
        random backpressure on every channel, random memory latency) against the
        reference model; several seeds
      - both
-     - planned
+     - passes: ``top_random``, ``top_random_s2``, ``top_random_client``
    * - ``tb_top_errors``
      - ECC and parity injection through the RAM models' test backdoor, memory error
        injection through the memory model; every row of the error table
      - both
-     - planned
+     - partly: memory read and write errors in ``top_memerr``, ``top_memerr_client``; ECC and
+       parity at the bank level (``bank_ecc*``); the rest planned
    * - ``tb_top_reset``
      - Reset asserted under random traffic at random cycles, then traffic again; no
        hang, no stale response, tags swept
      - both
-     - planned
+     - passes: ``top_reset``, ``top_reset_client``
    * - ``tb_top_xinit``
      - The random traffic test from random initial state; every control output known
        after reset
      - both
-     - planned
+     - passes: ``top_xinit``, ``top_xinit_client``
    * - ``tb_top_atomics``, ``tb_top_exclusive``
      - Every AWATOP, size, endianness and alignment; exclusive pairs across ports and
        IDs, monitor replacement
@@ -174,12 +177,12 @@ Top-level tests
    * - ``tb_top_power``
      - Clock gating and wake, retention, Q-channel accept, deny and every state
      - both
-     - planned
+     - planned (``top_tieoff``, ``top_tieoff_client`` check only the tied Q-channel)
    * - ``tb_top_apb``
      - Register access through the clock crossing, reset values, error logs,
        interrupt status, enable and raw, counters
      - both
-     - planned
+     - planned (``top_tieoff``, ``top_tieoff_client`` check only the tied APB)
    * - ``tb_top_race_*``
      - The six races below, one test each
      - both
@@ -187,15 +190,15 @@ Top-level tests
    * - ``tb_top_perf_hit_latency``
      - Read hit latency
      - main
-     - planned
+     - passes: ``top_perf_hit_latency``
    * - ``tb_top_perf_hit_bw``
      - Hit bandwidth
      - main
-     - planned
+     - passes: ``top_perf_hit_bw``
    * - ``tb_top_perf_miss_bw``
      - Miss bandwidth
      - main
-     - planned
+     - passes: ``top_perf_miss_bw``
    * - ``tb_top_perf_power``
      - Power timing
      - main
