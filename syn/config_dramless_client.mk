@@ -9,6 +9,6 @@ GIB_MACROS := fakeram7_64x256 fakeram7_128x64
 
 include $(dir $(lastword $(MAKEFILE_LIST)))config_common.mk
 
-# Macro area about 27,800 um2 of a core of about 70,000 um2
+# Macro area about 27,000 um2 (24 macros); the core is sized from CORE_UTILIZATION
 export CORE_UTILIZATION = 45
 export PLACE_DENSITY    = 0.60

@@ -1,6 +1,8 @@
-# gib_l2c.sdc: timing constraints of gib_l2c_top (every configuration), ASAP7 units (ps, fF).
+# gib_l2c.sdc: timing constraints of gib_l2c_top (every configuration) and of each unit laid out
+# on its own (syn/config_unit.mk; a unit has clk only), ASAP7 units (ps, fF).
 #
 # Clocks: clk 500 MHz (cache), pclk 100 MHz (APB), from unrelated sources.
+# The only exception is the asynchronous grouping of clk and pclk below.
 # Ports: every input and output has a delay relative to the clock of its interface, 30% of that
 # clock's period (the other 70% is left to the logic inside the block):
 #   pclk:  presetn, psel, penable, pwrite, paddr, pwdata, pstrb, pprot; pready, prdata, pslverr,
@@ -16,13 +18,17 @@ set pclk_period 10000
 set io_fraction 0.30
 
 create_clock -name clk -period $clk_period [get_ports clk]
-create_clock -name pclk -period $pclk_period [get_ports pclk]
+# A unit laid out on its own (syn/config_unit.mk) has clk only; the top has both clocks
+set has_pclk [expr { [llength [get_ports -quiet pclk]] > 0 }]
+if { $has_pclk } {
+  create_clock -name pclk -period $pclk_period [get_ports pclk]
 
-# clk and pclk come from unrelated sources (APB at 100 MHz asynchronous to the cache clock).
-# Every crossing between them goes through the common synchronizer cells (gib_reset_sync,
-# gib_sync_2ff, gib_pulse_sync, gib_handshake_sync), whose correctness does not depend on the
-# phase of the two clocks, so no path from one domain to the other is timed.
-set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks pclk]
+  # clk and pclk come from unrelated sources (APB at 100 MHz asynchronous to the cache clock).
+  # Every crossing between them goes through the common synchronizer cells (gib_reset_sync,
+  # gib_sync_2ff, gib_pulse_sync, gib_handshake_sync), whose correctness does not depend on
+  # the phase of the two clocks, so no path from one domain to the other is timed.
+  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks pclk]
+}
 
 # Ports of the APB interface (pclk); the interrupt is in the pclk domain too
 set pclk_in_pattern {^(presetn|psel|penable|pwrite|paddr|pwdata|pstrb|pprot)(\[|$)}
@@ -58,5 +64,7 @@ set pclk_io_delay [expr { $pclk_period * $io_fraction }]
 
 set_input_delay $clk_io_delay -clock [get_clocks clk] $clk_inputs
 set_output_delay $clk_io_delay -clock [get_clocks clk] $clk_outputs
-set_input_delay $pclk_io_delay -clock [get_clocks pclk] $pclk_inputs
-set_output_delay $pclk_io_delay -clock [get_clocks pclk] $pclk_outputs
+if { $has_pclk } {
+  set_input_delay $pclk_io_delay -clock [get_clocks pclk] $pclk_inputs
+  set_output_delay $pclk_io_delay -clock [get_clocks pclk] $pclk_outputs
+}

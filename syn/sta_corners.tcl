@@ -33,6 +33,16 @@ proc fmt { v } {
   return $v
 }
 
+# Worst slack of the paths captured by one clock (its path group); "none" without such a path.
+# The path is read before the next search, which frees it.
+proc clock_slack { delay clock corner } {
+  set found [find_timing_paths -path_delay $delay -path_group $clock -scenes $corner]
+  if { [llength $found] == 0 } {
+    return "none"
+  }
+  return [fmt [get_property [lindex $found 0] slack]]
+}
+
 proc summary { view } {
   set fh [open $::report a]
   foreach corner $::env(CORNERS) {
@@ -42,11 +52,33 @@ proc summary { view } {
     set line "SLACK view=$view corner=$corner setup_wns_ps=$ws setup_tns_ps=$tns hold_wns_ps=$wh"
     puts $fh $line
     puts $line
+    foreach clock_obj [all_clocks] {
+      set clock [get_full_name $clock_obj]
+      set cs [clock_slack max $clock $corner]
+      set ch [clock_slack min $clock $corner]
+      set line "CLOCK view=$view corner=$corner clock=$clock setup_wns_ps=$cs hold_wns_ps=$ch"
+      puts $fh $line
+      puts $line
+    }
   }
+  set line "VIOLATIONS view=$view setup_endpoints=[sta::endpoint_violation_count max]"
+  append line " hold_endpoints=[sta::endpoint_violation_count min] (all corners)"
+  puts $fh $line
+  puts $line
   close $fh
 }
 
+# Worst paths: per corner the 20 worst endpoints (start, end, slack), then the worst path in full
 proc paths { view } {
+  foreach corner $::env(CORNERS) {
+    foreach {check delay} {setup max hold min} {
+      set fh [open $::report a]
+      puts $fh "\n== view=$view corner=$corner worst $check endpoints"
+      close $fh
+      report_checks -path_delay $delay -scenes $corner -group_path_count 20 \
+        -endpoint_path_count 1 -format summary >> $::report
+    }
+  }
   foreach corner $::env(CORNERS) {
     set fh [open $::report a]
     puts $fh "\n== view=$view corner=$corner worst setup path"
@@ -61,13 +93,33 @@ proc paths { view } {
   }
 }
 
+# Every port other than the clocks must have a delay: count the ones check_setup finds without
+proc port_delays { } {
+  sta::with_output_to_variable text {
+    check_setup -verbose -no_input_delay -no_output_delay
+  }
+  set no_in 0
+  set no_out 0
+  regexp {There (?:is|are) ([0-9]+) input ports? missing} $text -> no_in
+  regexp {There (?:is|are) ([0-9]+) output ports? missing} $text -> no_out
+  set fh [open $::report a]
+  set line "PORTS inputs_without_delay=$no_in outputs_without_delay=$no_out"
+  puts $fh $line
+  puts $line
+  if { $text != "" } {
+    puts $fh $text
+  }
+  close $fh
+}
+
+port_delays
 summary all
 paths all
 
 if { $rc_mode == "none" } {
   # Reset synchronizer outputs (second stage of each gib_reset_sync) and async clear pins
   set rst_q {}
-  foreach cell [get_cells -hierarchical *rst_sync*] {
+  foreach cell [get_cells -quiet -hierarchical *rst_sync*] {
     if { [regexp {u_rst_sync_[a-z]+.*rst_sync_q} [get_full_name $cell]] } {
       lappend rst_q $cell
     }
@@ -83,7 +135,10 @@ if { $rc_mode == "none" } {
     set_false_path -from $rst_q
   }
   # Report-only exception: the reset inputs reach only the synchronizers' clear pins
-  set_false_path -from [get_ports {rst_n presetn}]
+  set rst_ports [get_ports -quiet {rst_n presetn}]
+  if { [llength $rst_ports] > 0 } {
+    set_false_path -from $rst_ports
+  }
   summary data
   paths data
 }

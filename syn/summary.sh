@@ -1,28 +1,102 @@
 #!/usr/bin/env bash
-# summary.sh WORK_HOME NICKNAME STA_REPORT: cell count, area and macros of a flow run from its
-# synthesis report, and the per-corner slack lines of a syn/sta_corners.tcl report.
+# summary.sh WORK_HOME NICKNAME STA_REPORT [route]: cell count, area and macros of a flow run from
+# its synthesis report, the port-delay check and the per-corner slack lines of a
+# syn/sta_corners.tcl report.
+# With "route" (a routed result): also the detailed router's violation count, the antenna check,
+# and a verdict; it exits non-zero unless the design is routed with no router violation and no
+# negative setup or hold slack at any corner (view "all", nothing left out).
+# Any report that is missing or cannot be read is an error (exit 1), never a blank figure.
+# summary.sh --cells SYNTH_STAT: only the cell count of the top (for make pnr's choice).
 set -euo pipefail
+cell_count() {
+  grep -E '^\s+[0-9]+\s+[0-9.eE+-]+\s+cells$' "$1" | tail -n 1 | awk '{print $1}'
+}
+if [ "${1:-}" = "--cells" ]; then
+  n=$(cell_count "$2" 2> /dev/null || true)
+  if [ -z "$n" ]; then
+    echo "summary: no cell count in ${2:-}" >&2
+    exit 1
+  fi
+  echo "$n"
+  exit 0
+fi
 work=$1
 nick=$2
 sta=$3
+mode=${4:-synth}
+corners=${CORNERS:-WC BC}
 rep=$work/reports/asap7/$nick/base
+logs=$work/logs/asap7/$nick/base
+res=$work/results/asap7/$nick/base
 stat=$rep/synth_stat.txt
-if [ ! -s "$stat" ]; then
-  echo "summary: no synthesis report $stat" >&2
+fail=0
+
+die() {
+  echo "summary: $*" >&2
   exit 1
-fi
+}
+
+[ -s "$stat" ] || die "no synthesis report $stat"
 echo "== $nick ($work)"
 # Totals of the top module (last block of the report)
-cells=$(grep -E '^\s+[0-9]+\s+[0-9.eE+-]+\s+cells$' "$stat" | tail -n 1 | awk '{print $1}')
+cells=$(cell_count "$stat" || true)
 area=$(grep -E 'Chip area for (top )?module' "$stat" | tail -n 1 | awk '{print $NF}')
-echo "cells: ${cells:-?}   area_um2: ${area:-?}   (from $stat)"
+[ -n "$cells" ] || die "no cell count in $stat"
+[ -n "$area" ] || die "no chip area in $stat"
+echo "cells: $cells   area_um2: $area   (from $stat)"
 echo "macros:"
 grep -E '^\s+[0-9]+\s+[0-9.eE+-]+\s+fake(ram|regfile)[A-Za-z0-9_]*$' "$stat" \
   | awk '{printf "  %-22s %5d  area %s\n", $3, $1, $2}' || echo "  none"
-if [ -s "$sta" ]; then
-  grep '^SLACK' "$sta" || true
-  echo "(timing: $sta)"
-else
-  echo "timing: no report $sta" >&2
-  exit 1
+
+[ -s "$sta" ] || die "no timing report $sta"
+ports=$(grep '^PORTS ' "$sta" || true)
+[ -n "$ports" ] || die "no port-delay check (PORTS line) in $sta"
+echo "$ports"
+if ! echo "$ports" | grep -q 'inputs_without_delay=0 outputs_without_delay=0'; then
+  echo "summary: ports without a delay (list in $sta)" >&2
+  fail=1
 fi
+for c in $corners; do
+  grep -q "^SLACK view=all corner=$c " "$sta" || die "no slack line for corner $c in $sta"
+done
+grep -E '^(SLACK|CLOCK|VIOLATIONS) ' "$sta"
+echo "(timing: $sta)"
+
+# Negative worst setup or hold slack in view "all" at any corner
+negative=$(awk '/^SLACK view=all / {
+    for (i = 1; i <= NF; i++) {
+      split($i, kv, "=")
+      if ((kv[1] == "setup_wns_ps" || kv[1] == "hold_wns_ps") && kv[2] + 0 < 0) print $3, $i
+    }
+  }' "$sta")
+if [ -n "$negative" ]; then
+  echo "timing: NOT MET:"
+  echo "$negative" | sed 's/^/  /'
+else
+  echo "timing: met at every corner (view all)"
+fi
+
+if [ "$mode" = "route" ]; then
+  [ -s "$res/6_final.odb" ] || die "no routed result $res/6_final.odb"
+  route_log=$logs/5_2_route.log
+  [ -s "$route_log" ] || die "no detailed-route log $route_log"
+  drc=$(grep -E 'Number of violations = [0-9]+' "$route_log" | tail -n 1 \
+    | sed -E 's/.*Number of violations = ([0-9]+).*/\1/')
+  [ -n "$drc" ] || die "no violation count in $route_log"
+  echo "router violations: $drc   (from $route_log; details $rep/5_route_drc.rpt)"
+  if grep -q 'Design has unrouted nets' "$route_log"; then
+    echo "routing: unrouted nets" >&2
+    fail=1
+  fi
+  if [ -s "$rep/drt_antennas.log" ]; then
+    echo "antenna check: $(grep -E -i 'violat' "$rep/drt_antennas.log" | tail -n 1)"
+  fi
+  [ "$drc" -eq 0 ] || fail=1
+  [ -z "$negative" ] || fail=1
+  if [ "$fail" -ne 0 ]; then
+    echo "layout: FAIL"
+    exit 1
+  fi
+  echo "layout: PASS (routed, no router violation, no negative slack at $corners)"
+fi
+exit "$fail"

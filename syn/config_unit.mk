@@ -1,0 +1,26 @@
+# OpenROAD-flow configuration of one unit of gib_l2c_top on its own, ASAP7: the layout of a
+# configuration past 40,000 cells is done unit by unit, each distinct unit once (index 0 of a
+# repeated one), from this one file and the same constraints (syn/gib_l2c.sdc, clk only).
+# Set by syn/syn.mk on the flow's command line:
+#   GIB_UNIT    bank, port, req_xbar, rsp_xbar or mem_if (top module gib_<unit>)
+#   GIB_CONFIG  the configuration (its syn/config_<name>.mk gives the macros and densities)
+# The unit's CONFIG parameter is that name; BANK_INDEX and PORT_INDEX keep their default 0. The
+# interface ports of a unit become flat ports of the netlist (slang
+# --allow-toplevel-iface-ports), timed like every other port by the constraints.
+# The top's own logic (reset synchronizers, cycle counter, Q-channel synchronizer, tie-offs) is
+# a few hundred cells; it is timed with the whole top by make synth.
+
+GIB_UNITS := bank port req_xbar rsp_xbar mem_if
+
+ifeq ($(filter $(GIB_UNIT),$(GIB_UNITS)),)
+  $(error syn/config_unit.mk: GIB_UNIT '$(GIB_UNIT)' is not one of: $(GIB_UNITS))
+endif
+ifeq ($(wildcard $(dir $(lastword $(MAKEFILE_LIST)))config_$(GIB_CONFIG).mk),)
+  $(error syn/config_unit.mk: no syn/config_$(GIB_CONFIG).mk for GIB_CONFIG '$(GIB_CONFIG)')
+endif
+
+include $(dir $(lastword $(MAKEFILE_LIST)))config_$(GIB_CONFIG).mk
+
+export DESIGN_NAME      = gib_$(GIB_UNIT)
+export DESIGN_NICKNAME  = gib_l2c_$(GIB_CONFIG)_$(GIB_UNIT)
+export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
