@@ -328,11 +328,23 @@ module gib_tag_pipe #(
   assign perr2 = way_live & ~par_ok2 & {Ways{src_is_lookup(s2_q.src) || s2_q.src == SRC_SCRUB}};
 
   always_ff @(posedge clk) begin
-    e3_q    <= ta_rd_entry;
-    hit3_q  <= hit2 & ~force2;
-    val3_q  <= val2 & ~force2;
-    perr3_q <= perr2;
-    inv3_q  <= perr2 | force2;
+    e3_q <= ta_rd_entry;
+  end
+
+  // Per-way hit, valid, invalidate and parity flags steer tag writes and events: control
+  // state, reset so that no write enable depends on an unknown after reset.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hit3_q  <= '0;
+      val3_q  <= '0;
+      perr3_q <= '0;
+      inv3_q  <= '0;
+    end else begin
+      hit3_q  <= hit2 & ~force2;
+      val3_q  <= val2 & ~force2;
+      perr3_q <= perr2;
+      inv3_q  <= perr2 | force2;
+    end
   end
 
   // ---------------------------------------------------------------------------------------
@@ -379,15 +391,28 @@ module gib_tag_pipe #(
   // A stale tag read (older pass to the set) invalidates nothing: the op replays
   always_ff @(posedge clk) begin
     e4_q       <= e3_q;
-    val4_q     <= val3_q;
-    inv4_q     <= inv3_q & {Ways{!stale3}};
-    perr4_q    <= perr3_q & {Ways{!stale3}};
-    resv4_q    <= mc_resv_ways;
-    hit4_q     <= hit_oh3;
-    hit_pf4_q  <= hit_pf3;
     hit_lat4_q <= hit_lat3;
-    mpf4_q     <= mc_pf;
     now4_q     <= now;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      val4_q    <= '0;
+      inv4_q    <= '0;
+      perr4_q   <= '0;
+      resv4_q   <= '0;
+      hit4_q    <= '0;
+      hit_pf4_q <= 1'b0;
+      mpf4_q    <= 1'b0;
+    end else begin
+      val4_q    <= val3_q;
+      inv4_q    <= inv3_q & {Ways{!stale3}};
+      perr4_q   <= perr3_q & {Ways{!stale3}};
+      resv4_q   <= mc_resv_ways;
+      hit4_q    <= hit_oh3;
+      hit_pf4_q <= hit_pf3;
+      mpf4_q    <= mc_pf;
+    end
   end
 
   // ---------------------------------------------------------------------------------------
