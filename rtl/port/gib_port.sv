@@ -9,10 +9,10 @@
 //   cycle k -> s_rvalid in cycle k+1; last write done in cycle k -> s_bvalid in cycle k+2.
 // Handshakes: AXI valid/ready on every channel; req_o valid/ready (flit held until taken);
 //   rd_ret_i and wr_done_i ready high at all times; pwr.hold holds ARREADY and AWREADY low.
-// Ordering: FIXED read = one line request, its beats repeat from one slot; FIXED write = beats
-//   merged in order into one line request. W before its AW waits (WREADY low). An atomic needs
-//   an ID unused on both channels, and an AR or AW with that ID waits until it finishes.
-//   Unsupported bursts, illegal atomics: SLVERR, no request (see gib_port_burst_dec, _aw).
+// Ordering: one line request per line touched (FIXED: per beat), slots allocated in AR and AW
+//   order. W before its AW waits (WREADY low). An atomic needs an ID unused on both channels,
+//   and an AR or AW with that ID waits until it finishes. Unsupported bursts, illegal atomics:
+//   SLVERR, no request (see gib_port_burst_dec, gib_port_aw).
 module gib_port #(
     parameter  string         CONFIG     = "datacenter_nvme",
     parameter  gib_pkg::cfg_t CFG        = gib_pkg::cfg_by_name(CONFIG),
@@ -108,7 +108,10 @@ module gib_port #(
   logic                         ar_busy;
   logic       [  MAX_BANKS-1:0] ar_wake;
   logic                         at_claim_valid;
-  logic                         at_claim_ok;
+  logic                         at_id_busy;
+  logic                         at_id_atom;
+  logic                         at_free;
+  logic                         ar_id_atom;
   logic       [      ENT_W-1:0] at_claim_ent;
   logic                         at_claim_fire;
   logic                         slot_avail;
@@ -159,9 +162,12 @@ module gib_port #(
       .ar_claim_ok   (ar_claim_ok),
       .ar_claim_ent  (ar_claim_ent),
       .ar_claim_fire (ar_claim_fire),
+      .ar_id_atom    (ar_id_atom),
       .at_claim_valid(at_claim_valid),
       .at_claim_id   (s_awid),
-      .at_claim_ok   (at_claim_ok),
+      .at_id_busy    (at_id_busy),
+      .at_id_atom    (at_id_atom),
+      .at_free       (at_free),
       .at_claim_ent  (at_claim_ent),
       .at_claim_fire (at_claim_fire),
       .slot_avail    (slot_avail),
@@ -234,7 +240,9 @@ module gib_port #(
       .wclaim_fire  (wclaim_fire),
       .wclaim_resp  (wclaim_resp),
       .rclaim_valid (at_claim_valid),
-      .rclaim_ok    (at_claim_ok),
+      .rclaim_busy  (at_id_busy),
+      .rclaim_atom  (at_id_atom),
+      .rclaim_free  (at_free),
       .rclaim_ent   (at_claim_ent),
       .rclaim_fire  (at_claim_fire),
       .desc_valid   (desc_valid),
@@ -283,6 +291,8 @@ module gib_port #(
       .claim_wt    (wclaim_wt),
       .claim_fire  (wclaim_fire),
       .claim_resp  (wclaim_resp),
+      .ar_id       (ar_claim_id),
+      .ar_id_atom  (ar_id_atom),
       .wline_fire  (wline_fire),
       .wlast_fire  (wlast_fire),
       .wlast_wt    (wlast_wt),

@@ -139,8 +139,11 @@ module gib_port_ar #(
   // ---------------------------------------------------------------------------------------
   logic                  started_q;
   logic [PAGE_OFF_W-1:0] off_q;
+  logic [    PAGE_W-1:0] page_q;
   logic [   BEATS_W-1:0] left_q;
   logic [PAGE_OFF_W-1:0] cur_off;
+  logic [    PAGE_W-1:0] cur_page;
+  logic                  page_carry;
   logic [   BEATS_W-1:0] cur_left;
   logic [   BEATS_W-1:0] nbeats;
   logic [LINE_OFF_W-1:0] byte_first;
@@ -150,8 +153,11 @@ module gib_port_ar #(
   logic                  last_line;
   logic [PAGE_OFF_W-1:0] next_off;
 
-  assign cur_off  = started_q ? off_q : head.addr[PAGE_OFF_W-1:0];
-  assign cur_left = started_q ? left_q : BEATS_W'(head.len) + BEATS_W'(1'b1);
+  assign cur_off    = started_q ? off_q : head.addr[PAGE_OFF_W-1:0];
+  assign cur_page   = started_q ? page_q : head.addr[ADDR_W-1:PAGE_OFF_W];
+  // An INCR burst continues into the next 4 KiB page (modulo 2^40) after the page's last line.
+  assign page_carry = !head.geom.fixed && !head.geom.wrap && (&cur_off[PAGE_OFF_W-1:LINE_OFF_W]);
+  assign cur_left   = started_q ? left_q : BEATS_W'(head.len) + BEATS_W'(1'b1);
 
   gib_port_line_calc u_calc (
       .off12      (cur_off),
@@ -186,7 +192,7 @@ module gib_port_ar #(
   always_comb begin
     cand_flit             = '0;
     cand_flit.op          = head.excl ? OP_EXCL_READ : OP_READ;
-    cand_flit.line_addr   = {head.addr[ADDR_W-1:PAGE_OFF_W], cur_off[PAGE_OFF_W-1:LINE_OFF_W]};
+    cand_flit.line_addr   = {cur_page, cur_off[PAGE_OFF_W-1:LINE_OFF_W]};
     cand_flit.port        = PORT_IDX_W'(PORT_INDEX);
     cand_flit.axi_id      = head.id;
     cand_flit.byte_first  = byte_first;
@@ -215,22 +221,37 @@ module gib_port_ar #(
   always_ff @(posedge clk) begin
     if (cand_take) begin
       off_q  <= next_off;
+      page_q <= cur_page + PAGE_W'(page_carry);
       left_q <= cur_left - nbeats;
     end
   end
 
   // ---------------------------------------------------------------------------------------
-  // Status: early wake for the AR being handshaken and the line waiting here
+  // Status: early wake and busy
   // ---------------------------------------------------------------------------------------
+  // Early wake (Interfaces, gib_pwr_port_if: wake timing) from the cycle after the handshake:
+  // the bank of the line the splitter offers, and of the first line of the AR waiting behind
+  // the FIFO head (with two entries, the last AR taken). Wake is driven from registers only,
+  // so no path runs from the AR inputs through the ordering tables to wake.
+  logic [LINE_ADDR_W-1:0] tail_line_q;
+  logic                   tail_err_q;
+
+  always_ff @(posedge clk) begin
+    if (claim_fire) begin
+      tail_line_q <= s_araddr[ADDR_W-1:LINE_OFF_W];
+      tail_err_q  <= burst_err;
+    end
+  end
+
   always_comb begin
     wake = '0;
-    if (claim_fire) wake[bank_of(CFG, s_araddr[ADDR_W-1:LINE_OFF_W])] = 1'b1;
     if (cand_valid && !cand_noflit) wake[bank_of(CFG, cand_flit.line_addr)] = 1'b1;
+    if (fifo_full && !tail_err_q) wake[bank_of(CFG, tail_line_q)] = 1'b1;
   end
 
   assign busy = !fifo_empty;
 
   logic unused_signals;
-  assign unused_signals = ^{s_arcache[3], s_arcache[1:0], total_bytes, lines, fifo_count, fifo_full};
+  assign unused_signals = ^{s_arcache[3], s_arcache[1:0], total_bytes, lines, fifo_count};
 
 endmodule

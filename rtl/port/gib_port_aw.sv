@@ -36,9 +36,11 @@ module gib_port_aw #(
     input  logic                   [    gib_pkg::WSLOT_W-1:0] wclaim_wt,
     output logic                                              wclaim_fire,
     output gib_pkg::axi_resp_e                                wclaim_resp,
-    // Read ordering table claim (atomic with read data)
-    output logic                                              rclaim_valid,
-    input  logic                                              rclaim_ok,
+    // Read ordering table: AWID lookup, and the claim of an atomic with read data
+    output logic                                              rclaim_valid,   // atomic taken
+    input  logic                                              rclaim_busy,    // AWID has reads
+    input  logic                                              rclaim_atom,    // held by an atomic
+    input  logic                                              rclaim_free,    // an entry is free
     input  logic                   [ gib_port_pkg::ENT_W-1:0] rclaim_ent,
     output logic                                              rclaim_fire,
     // Accepted bursts toward the W collector
@@ -85,15 +87,13 @@ module gib_port_aw #(
   );
 
   // ---------------------------------------------------------------------------------------
-  // Atomic decode. AMBA AXI and ACE Protocol Specification (AXI5), section E2.1 "Atomic
-  // transactions", E2.1.3 "Atomic transaction attributes": AtomicStore, AtomicLoad and
-  // AtomicSwap carry 1, 2, 4 or 8 bytes in one INCR transfer aligned to the data size.
-  // AtomicCompare carries 2, 4, 8, 16 or 32 bytes (compare and swap values) aligned to half that
-  // size (one value): INCR when AWADDR is in the lower half (aligned to the total size), WRAP
-  // when it is in the upper half, where a one-beat WRAP and an AWADDR unaligned to AWSIZE are
-  // allowed; more than one transfer needs AWSIZE = the bus width. Its inbound data is half the
-  // outbound size. AWLOCK must be low. E2.1.4: an atomic's ID is not shared with any other
-  // transaction in flight; the port enforces it by making either wait (see the claims).
+  // Atomic decode (Interfaces, decision: legal atomics). AtomicStore, AtomicLoad and AtomicSwap
+  // carry 1, 2, 4 or 8 bytes in one INCR beat aligned to the size. AtomicCompare carries 2 to 32
+  // bytes (compare and swap values) aligned to half that size (one value): one INCR beat when it
+  // fits the bus (the upper half's address is then unaligned to AWSIZE), else full-width beats,
+  // INCR from the container start and WRAP from its upper half. Its inbound data is half the
+  // outbound size. AWLOCK must be low. The atomic's ID is in use on both channels until it
+  // completes (Ordering: atomics use their ID on both channels): see the claims.
   // ---------------------------------------------------------------------------------------
   logic                  is_atomic;
   logic                  is_store;
@@ -109,6 +109,7 @@ module gib_port_aw #(
   logic                  len_ok;
   logic [           8:0] rbeats;
   logic [LINE_OFF_W-1:0] aoff;
+  logic                  cmp_wrap;
 
   assign aoff      = s_awaddr[LINE_OFF_W-1:0];
   assign is_atomic = (s_awatop != '0);
@@ -119,6 +120,9 @@ module gib_port_aw #(
   assign has_rdata = is_load || is_swap || is_cmp;
   assign tb6       = 6'(total_bytes);
   assign vb6       = is_cmp ? (tb6 >> 1) : tb6;
+  // Interfaces, decision (legal atomics): a one-beat AtomicCompare is INCR; one of several
+  // full-width beats is WRAP when AWADDR is the upper half's address.
+  assign cmp_wrap  = (s_awlen != 8'd0) && ((aoff & (tb6 - 6'd1)) != 6'd0);
 
   always_comb begin
     len_ok   = 1'b1;
@@ -143,7 +147,7 @@ module gib_port_aw #(
       atom_ok = atom_ok && (total_bytes >= 16'd2) && (total_bytes <= 16'd32) &&
           ((aoff & (vb6 - 6'd1)) == 6'd0) &&
           ((s_awlen == 8'd0) || (s_awsize == AXI_SIZE_W'(NB_W))) &&
-          (s_awburst == AXI_BURST_W'(((aoff & (tb6 - 6'd1)) == 6'd0) ? BURST_INCR : BURST_WRAP));
+          (s_awburst == AXI_BURST_W'(cmp_wrap ? BURST_WRAP : BURST_INCR));
     end else begin
       atom_ok = 1'b0;  // reserved AWATOP encoding
     end
@@ -200,16 +204,21 @@ module gib_port_aw #(
   logic       fifo_empty;
   logic       fifo_full;
   logic [1:0] fifo_count;
-  logic       base_ok;
+  logic       rd_ok;
 
-  assign base_ok = s_awvalid && !hold && fifo_in_ready && wclaim_ok;
+  // An atomic starts only when no read of its ID is outstanding (and takes a read ordering
+  // table entry if it returns data); any other write waits while an atomic holds its ID on the
+  // read channel. The write ordering table applies the same rules on the write channel.
+  assign rd_ok = is_atomic ? (!rclaim_busy && (!dec.rdata || rclaim_free)) : !rclaim_atom;
   assign wclaim_atomic = is_atomic;
   assign wclaim_resp   = (is_atomic ? !atom_ok : burst_err) ? RESP_SLVERR :
       (excl_fail ? RESP_OKAY : (s_awlock && !is_atomic ? RESP_EXOKAY : RESP_OKAY));
-  assign rclaim_valid = base_ok && dec.rdata;
-  assign s_awready = !hold && fifo_in_ready && wclaim_ok && (!dec.rdata || rclaim_ok);
+  assign s_awready = !hold && fifo_in_ready && wclaim_ok && rd_ok;
   assign wclaim_fire = s_awvalid && s_awready;
   assign rclaim_fire = wclaim_fire && dec.rdata;
+  // In the cycle an atomic is taken no AR is taken, so an AR of the same ID cannot slip past
+  // the lookup, and the two claims never take the same free read ordering table entry.
+  assign rclaim_valid = wclaim_fire && is_atomic;
 
   gib_fifo #(
       .WIDTH       ($bits(wr_desc_t)),
@@ -229,14 +238,28 @@ module gib_port_aw #(
       .empty    (fifo_empty)
   );
 
+  // Early wake (Interfaces, gib_pwr_port_if: wake timing) from the cycle after the handshake:
+  // the W collector wakes the line it collects for the FIFO head, this stage the first line of
+  // the AW waiting behind the head (with two entries, the last AW taken). Wake is driven from
+  // registers only, so no path runs from the AW inputs through the ordering tables to wake.
+  logic [LINE_ADDR_W-1:0] tail_line_q;
+  logic                   tail_drop_q;
+
+  always_ff @(posedge clk) begin
+    if (wclaim_fire) begin
+      tail_line_q <= s_awaddr[ADDR_W-1:LINE_OFF_W];
+      tail_drop_q <= drop;
+    end
+  end
+
   always_comb begin
     wake = '0;
-    if (wclaim_fire) wake[bank_of(CFG, s_awaddr[ADDR_W-1:LINE_OFF_W])] = 1'b1;
+    if (fifo_full && !tail_drop_q) wake[bank_of(CFG, tail_line_q)] = 1'b1;
   end
 
   assign busy = !fifo_empty;
 
   logic unused_signals;
-  assign unused_signals = ^{lines, fifo_count, fifo_full};
+  assign unused_signals = ^{lines, fifo_count};
 
 endmodule

@@ -26,6 +26,9 @@ module gib_port_btrk #(
     output logic               [   gib_pkg::WSLOT_W-1:0] claim_wt,
     input  logic                                         claim_fire,
     input  gib_pkg::axi_resp_e                           claim_resp,    // initial response
+    // ARID lookup: an atomic holds the ID on the write channel
+    input  logic               [     gib_pkg::SID_W-1:0] ar_id,
+    output logic                                         ar_id_atom,
     // Lines formed and last W beat of the transaction at the W collector's head
     input  logic                                         wline_fire,    // a line formed
     input  logic                                         wlast_fire,
@@ -86,6 +89,7 @@ module gib_port_btrk #(
   logic                               bvalid_q;
   logic      [SID_W-1:0]              bid_q;
   axi_resp_e                          bresp_q;
+  logic                               batom_q;  // the B of an atomic
 
   always_comb begin
     for (int unsigned e = 0; e < IDT; e++) ent_valid[e] = (ent_cnt_q[e] != '0);
@@ -138,10 +142,27 @@ module gib_port_btrk #(
   );
 
   // An atomic needs an ID not in use; a write joins its ID's chain unless an atomic holds it.
-  assign claim_ok  = wt_free_any &&
-      (claim_atomic ? (!hit && free_any) : (hit ? !ent_atom_q[match_idx] : free_any));
-  assign claim_ent = hit ? match_idx : free_idx;
-  assign claim_wt = WSLOT_W'(wt_free_idx);
+  // A transaction leaves its entry when its B is loaded into the output register; until that B
+  // has been taken its ID still counts as in use (Ordering: atomics use their ID on both
+  // channels), which the compare with the B register covers.
+  logic b_same;
+
+  assign b_same = bvalid_q && (bid_q == claim_id);
+  assign claim_ok  = wt_free_any && (claim_atomic ? (!hit && !b_same && free_any) :
+      (!(b_same && batom_q) && (hit ? !ent_atom_q[match_idx] : free_any)));
+
+  // ARID lookup: a read waits while an atomic of its ID is outstanding here
+  logic [IDT-1:0] ar_match;
+
+  always_comb begin
+    for (int unsigned e = 0; e < IDT; e++) begin
+      ar_match[e] = ent_valid[e] && ent_atom_q[e] && (ent_id_q[e] == ar_id);
+    end
+  end
+
+  assign ar_id_atom = (|ar_match) || (bvalid_q && batom_q && (bid_q == ar_id));
+  assign claim_ent  = hit ? match_idx : free_idx;
+  assign claim_wt   = WSLOT_W'(wt_free_idx);
 
   // ---------------------------------------------------------------------------------------
   // Write slots: lowest free slot
@@ -231,6 +252,7 @@ module gib_port_btrk #(
     if (b_load) begin
       bid_q   <= ent_id_q[arb_idx];
       bresp_q <= wt_resp_q[pop_wt];
+      batom_q <= ent_atom_q[arb_idx];
     end
   end
 
@@ -300,7 +322,9 @@ module gib_port_btrk #(
   // A claim opens a transaction; lines are counted as the W collector forms them (a WRAP burst
   // starting inside a line visits that line twice), in the same cycle as the last W beat for
   // the last line, so a transaction is never seen complete before its last line is counted;
-  // each write done counts one line and merges its response; the B load closes it.
+  // each write done counts one line and merges its response; the B load closes it. Both counts
+  // run modulo 2^LINES_W (a FIXED burst forms one line per beat, up to 256): the comparison is
+  // exact because at most wslots + 1 lines of a transaction are formed and not yet done.
   logic      [WS-1:0]              wt_valid_d;
   logic      [WS-1:0]              wt_wlast_d;
   logic      [WS-1:0][LINES_W-1:0] wt_lines_d;

@@ -2,8 +2,9 @@
 //
 // Function: total bytes, the number of 64-byte lines touched, the WRAP container mask and the
 //   unsupported cases answered SLVERR without touching the cache: a reserved burst type, a beat
-//   wider than the bus, a WRAP length other than 2, 4, 8 or 16 beats or an unaligned WRAP start
-//   (both required by the AMBA AXI specification), and an INCR burst crossing a 4 KiB page.
+//   wider than the bus, and a WRAP length other than 2, 4, 8 or 16 beats or an unaligned WRAP
+//   start (both required by the AMBA AXI specification). An INCR burst that crosses a 4 KiB page
+//   is served as addressed (Errors: requests the IP does not support).
 // Latency: combinational (a 16-bit add and a 7-bit subtract).
 // Handshakes: none.
 module gib_port_burst_dec #(
@@ -25,33 +26,38 @@ module gib_port_burst_dec #(
   import gib_pkg::*;
   import gib_port_pkg::*;
 
+  // The slave bus is 64 or 128 bits wide (cfg_check)
+  generate
+    if (NB_W != 3 && NB_W != 4) begin : g_nbw_bad
+      $error("gib_port_burst_dec: NB_W %0d is not 3 or 4", NB_W);
+    end
+  endgenerate
+
   logic [11:0] size_mask12;
   logic [11:0] al12;
-  logic [15:0] end_excl;  // page offset one past the last byte (INCR)
-  logic [ 5:0] last_line;  // line of the last byte (INCR)
+  logic [15:0] end_excl;  // page offset one past the last byte (INCR, up to 8 KiB)
+  logic [ 6:0] last_line;  // line of the last byte (INCR), counted from the page start
   logic        burst_err;
   logic        size_err;
   logic        wrap_err;
-  logic        cross_err;
 
   assign total_bytes = ({8'd0, len} + 16'd1) << size;
   assign size_mask12 = 12'((13'd1 << size) - 13'd1);
   assign al12 = addr[11:0] & ~size_mask12;
   assign end_excl = {4'd0, al12} + total_bytes;
-  assign last_line = 6'((end_excl - 16'd1) >> LINE_OFF_W);
+  assign last_line = 7'((end_excl - 16'd1) >> LINE_OFF_W);
 
   assign burst_err = (burst == BURST_RSVD);
   assign size_err = (size > AXI_SIZE_W'(NB_W));
   assign wrap_err  = (burst == BURST_WRAP) &&
       (!(len == 8'd1 || len == 8'd3 || len == 8'd7 || len == 8'd15) ||
        ((addr[11:0] & size_mask12) != 12'd0));
-  assign cross_err = (burst == BURST_INCR) && (end_excl > 16'd4096);
-  assign err = burst_err || size_err || wrap_err || cross_err;
+  assign err = burst_err || size_err || wrap_err;
 
   always_comb begin
     lines = LINES_W'(1'b1);
     if (burst == BURST_INCR) begin
-      lines = LINES_W'(last_line) - LINES_W'(addr[11:6]) + LINES_W'(1'b1);
+      lines = last_line - LINES_W'(addr[11:6]) + LINES_W'(1'b1);
     end else if (burst == BURST_WRAP && total_bytes > 16'(LINE_BYTES)) begin
       // A start inside a line visits that line twice (first and last line request).
       lines = LINES_W'(total_bytes >> LINE_OFF_W) + LINES_W'(addr[LINE_OFF_W-1:0] != '0);

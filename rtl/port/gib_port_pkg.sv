@@ -7,8 +7,9 @@
 package gib_port_pkg;
 
   localparam int unsigned PAGE_OFF_W = 12;  // byte offset within a 4 KiB page
+  localparam int unsigned PAGE_W = gib_pkg::ADDR_W - PAGE_OFF_W;  // 4 KiB page number
   localparam int unsigned BEATS_W = 9;  // beat count 1..256
-  localparam int unsigned LINES_W = 7;  // lines of one burst 0..64 (a burst stays in a page)
+  localparam int unsigned LINES_W = 7;  // lines of one burst 0..65 (4 KiB, unaligned)
   localparam int unsigned WRAP_MASK_W = 8;  // WRAP container bytes - 1 (at most 256 bytes)
   localparam int unsigned MAX_IDS = 64;  // ordering table entries per channel
   localparam int unsigned ENT_W = 6;  // ordering table entry index
@@ -80,15 +81,19 @@ package gib_port_pkg;
     return gib_pkg::RESP_OKAY;
   endfunction
 
-  // Offset of the next beat within a line: the bits under inline_mask advance by the step and
-  // wrap, the others hold.
+  // Offset of the next beat within a line: the beat address aligned to the size plus the step
+  // (AXI: only the first beat of an INCR burst may be unaligned); the bits under inline_mask
+  // advance and wrap, the others hold. FIXED: the same offset.
   function automatic logic [gib_pkg::LINE_OFF_W-1:0] next_beat_off(
       logic [gib_pkg::LINE_OFF_W-1:0] off, logic [gib_pkg::AXI_SIZE_W-1:0] size, logic fixed,
       logic [gib_pkg::LINE_OFF_W-1:0] inline_mask);
     logic [gib_pkg::LINE_OFF_W-1:0] step;
+    logic [gib_pkg::LINE_OFF_W-1:0] smask;
     logic [gib_pkg::LINE_OFF_W-1:0] sum;
-    step = fixed ? '0 : gib_pkg::LINE_OFF_W'(7'd1 << size);
-    sum  = off + step;
+    step  = gib_pkg::LINE_OFF_W'(7'd1 << size);
+    smask = step - gib_pkg::LINE_OFF_W'(1'b1);
+    sum   = (off & ~smask) + step;
+    if (fixed) sum = off;
     return (off & ~inline_mask) | (sum & inline_mask);
   endfunction
 

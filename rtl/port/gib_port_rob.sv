@@ -5,7 +5,8 @@
 //   tail, next pointers in flops). Slots (CFG.rslots_per_port lines, data in flops) are filled
 //   out of order by the two halves of each return; the R scheduler drains one beat a cycle from
 //   the head slot of one ID, keeps that ID until RLAST (no interleaving inside a burst), then
-//   picks the next ready ID round robin, so bursts follow each other without a bubble.
+//   picks the next ID whose first half is held, round robin (or, if none, one whose first half
+//   arrives in this cycle), so bursts follow each other without a bubble.
 // Latency: a return in cycle k whose half holds the next beat goes straight (bypass) into the
 //   two-entry R output FIFO, so s_rvalid is high in cycle k+1.
 // Handshakes: rd_ret_i.ready is high at all times (the slot was allocated before the request
@@ -28,10 +29,13 @@ module gib_port_rob #(
     output logic ar_claim_ok,
     output logic [gib_port_pkg::ENT_W-1:0] ar_claim_ent,
     input logic ar_claim_fire,
-    // Ordering table claim from the AW stage (atomic with read data; has priority)
-    input logic at_claim_valid,
+    input logic ar_id_atom,  // an atomic holds ARID on the write channel
+    // AWID lookup and ordering table claim from the AW stage (atomic with read data)
+    input logic at_claim_valid,  // an atomic is taken: no AR claim in this cycle
     input logic [gib_pkg::SID_W-1:0] at_claim_id,
-    output logic at_claim_ok,
+    output logic at_id_busy,  // AWID has an entry (reads or an atomic outstanding)
+    output logic at_id_atom,  // AWID's entry is held by an atomic
+    output logic at_free,  // a free entry for an atomic with read data
     output logic [gib_port_pkg::ENT_W-1:0] at_claim_ent,
     input logic at_claim_fire,
     // Slot allocation (one a cycle, from the port's request arbiter)
@@ -161,11 +165,15 @@ module gib_port_rob #(
   );
 
   // An atomic takes a fresh entry (its ID must not be in use); a read joins its ID's entry
-  // unless an atomic holds it, else takes a free one. The atomic claim has priority, so at
-  // most one claim fires a cycle.
-  assign at_claim_ok  = !at_hit && free_any;
+  // unless an atomic holds it (on either channel), else takes a free one. No AR is taken in the
+  // cycle an atomic is, so at most one claim fires a cycle. An entry stays in use until the
+  // RLAST of its last burst has been taken on R (see the release FIFO).
+  assign at_id_busy = at_hit;
+  assign at_id_atom = at_hit && ent_atom_q[at_match_idx];
+  assign at_free = free_any;
   assign at_claim_ent = ENT_W'(free_idx);
-  assign ar_claim_ok  = !at_claim_valid && (ar_hit ? !ent_atom_q[ar_match_idx] : free_any);
+  assign ar_claim_ok  = !at_claim_valid && !ar_id_atom &&
+      (ar_hit ? !ent_atom_q[ar_match_idx] : free_any);
   assign ar_claim_ent = ENT_W'(ar_hit ? ar_match_idx : free_idx);
 
   // ---------------------------------------------------------------------------------------
@@ -186,10 +194,16 @@ module gib_port_rob #(
   // R scheduler
   // ---------------------------------------------------------------------------------------
   logic       [       IDT-1:0] ent_rdy;
+  logic       [       IDT-1:0] ent_byp;
   logic       [       IDT-1:0] arb_grant;
   logic       [     IDX_W-1:0] arb_idx;
   logic                        arb_valid;
   logic                        arb_advance;
+  logic                        byp_any;
+  logic       [     IDX_W-1:0] byp_idx;
+  logic       [       IDT-1:0] byp_oh;
+  logic                        use_byp;
+  logic       [     IDX_W-1:0] reg_ent;
   logic       [     IDX_W-1:0] sel_ent;
   logic       [    SLOT_W-1:0] sel_slot;
   slot_meta_t                  sel_meta;
@@ -205,16 +219,22 @@ module gib_port_rob #(
   logic       [AXI_RESP_W-1:0] beat_resp;
   logic                        rf_in_ready;
 
-  // An ID is ready to start a burst when its head slot holds the half of its first beat, or
-  // that half arrives in this cycle.
+  // An ID is ready to start a burst when its head slot holds the half of its first beat
+  // (ent_rdy, from registers only), or when that half arrives in this cycle (ent_byp). Timing:
+  // the round-robin choice is made among the ready IDs only, so it does not wait for the
+  // return; an ID whose first half arrives now starts at once (bypass) when no ID is ready,
+  // its head slot being the return's slot. One return a cycle heads at most one chain, so at
+  // most one ID is in ent_byp; an ID passed over waits a cycle and is then ready.
   always_comb begin
     for (int unsigned e = 0; e < IDT; e++) begin
       logic [SLOT_W-1:0] hs;
       logic              fh;
-      hs = ent_head_q[e];
-      fh = slot_meta_q[hs].start_off[LINE_OFF_W-1];
-      ent_rdy[e] = !lock_q && ent_valid_q[e] && ent_ne_q[e] &&
-          (slot_fill_q[hs][fh] || (ret_valid && ret_slot == hs && ret_half == fh));
+      logic              can;
+      hs         = ent_head_q[e];
+      fh         = slot_meta_q[hs].start_off[LINE_OFF_W-1];
+      can        = !lock_q && ent_valid_q[e] && ent_ne_q[e];
+      ent_rdy[e] = can && slot_fill_q[hs][fh];
+      ent_byp[e] = can && ret_valid && (ret_slot == hs) && (ret_half == fh);
     end
   end
 
@@ -230,21 +250,35 @@ module gib_port_rob #(
       .grant_valid(arb_valid)
   );
 
-  assign sel_ent      = lock_q ? lock_ent_q : arb_idx;
-  assign sel_slot     = ent_head_q[sel_ent];
-  assign sel_meta     = slot_meta_q[sel_slot];
-  assign beat_off     = mid_q ? off_q : sel_meta.start_off;
-  assign beat_left    = mid_q ? left_q : sel_meta.nbeats_m1;
-  assign beat_half    = beat_off[LINE_OFF_W-1];
-  assign ret_hit      = ret_valid && (ret_slot == sel_slot) && (ret_half == beat_half);
-  assign data_ok      = slot_fill_q[sel_slot][beat_half] || ret_hit;
+  gib_prio_enc #(
+      .N(IDT)
+  ) u_byp_enc (
+      .in    (ent_byp),
+      .found (byp_any),
+      .idx   (byp_idx),
+      .onehot(byp_oh)
+  );
+
+  assign use_byp = !lock_q && !arb_valid && byp_any;
+  assign reg_ent = lock_q ? lock_ent_q : arb_idx;
+  assign sel_ent = use_byp ? byp_idx : reg_ent;
+  // The bypassed ID's head slot is the return's slot: taken from the flit, not through the
+  // ID's head pointer, to keep the return-to-R path short.
+  assign sel_slot = use_byp ? ret_slot : ent_head_q[reg_ent];
+  assign sel_meta = slot_meta_q[sel_slot];
+  assign beat_off = mid_q ? off_q : sel_meta.start_off;
+  assign beat_left = mid_q ? left_q : sel_meta.nbeats_m1;
+  assign beat_half = beat_off[LINE_OFF_W-1];
+  assign ret_hit = ret_valid && (ret_slot == sel_slot) && (ret_half == beat_half);
+  assign data_ok = slot_fill_q[sel_slot][beat_half] || ret_hit;
 
   // Inside a burst the locked ID waits for its next slot (a long burst streams as slots free);
-  // between bursts the arbiter's choice is ready by construction.
-  assign emit         = rf_in_ready && (lock_q ? (ent_ne_q[lock_ent_q] && data_ok) : arb_valid);
-  assign arb_advance  = emit && !lock_q;
+  // between bursts the arbiter's or the bypass's choice is ready by construction.
+  assign emit = rf_in_ready &&
+      (lock_q ? (ent_ne_q[lock_ent_q] && data_ok) : (arb_valid || byp_any));
+  assign arb_advance = emit && !lock_q && arb_valid;
   assign last_in_slot = (beat_left == 8'd0);
-  assign beat_last    = last_in_slot && sel_meta.last;
+  assign beat_last = last_in_slot && sel_meta.last;
 
   // Beat data: the arriving half (bypass at the head) or the slot's stored line
   always_comb begin
@@ -313,6 +347,41 @@ module gib_port_rob #(
 
   assign {s_rid, s_rdata, s_rresp, s_rlast} = rf_out;
 
+  // Release FIFO: the ordering table entry of each RLAST beat in the R output FIFO. The burst
+  // leaves its entry's count when RLAST is taken on R, not when it enters the output FIFO, so
+  // an atomic cannot start while a read of its ID still has a beat to send (and a read or write
+  // waits until an atomic's last R beat has been taken). Never full while the R FIFO has room:
+  // it holds at most as many entries as the R FIFO holds beats.
+  logic             rel_push;
+  logic             rel_in_ready;
+  logic             rel_valid;
+  logic             rel_pop;
+  logic [IDX_W-1:0] rel_ent;
+  logic [      1:0] rel_count;
+  logic             rel_full;
+  logic             rel_empty;
+
+  assign rel_push = emit && beat_last;
+  assign rel_pop  = s_rvalid && s_rready && s_rlast;
+
+  gib_fifo #(
+      .WIDTH       (IDX_W),
+      .DEPTH       (2),
+      .FALL_THROUGH(1'b0)
+  ) u_rel_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rel_push),
+      .in_ready (rel_in_ready),
+      .in_data  (sel_ent),
+      .out_valid(rel_valid),
+      .out_ready(rel_pop),
+      .out_data (rel_ent),
+      .count    (rel_count),
+      .full     (rel_full),
+      .empty    (rel_empty)
+  );
+
   // ---------------------------------------------------------------------------------------
   // Ordering table update
   // ---------------------------------------------------------------------------------------
@@ -345,7 +414,7 @@ module gib_port_rob #(
       logic rel_e;
       ar_claim_e   = ar_claim_fire && (ar_claim_ent == ENT_W'(e));
       at_claim_e   = at_claim_fire && (at_claim_ent == ENT_W'(e));
-      rel_e        = emit && beat_last && (sel_ent == IDX_W'(e));
+      rel_e        = rel_pop && (rel_ent == IDX_W'(e));
       ent_cnt_d[e] = ent_cnt_q[e] + CNT_W'(ar_claim_e || at_claim_e) - CNT_W'(rel_e);
       if ((ar_claim_e || at_claim_e) && !ent_valid_q[e]) begin
         ent_atom_d[e] = at_claim_e;
@@ -464,7 +533,7 @@ module gib_port_rob #(
   assign slot_avail2 = |(~slot_busy_q & ~slot_free_oh);
 
   logic unused_signals;
-  assign unused_signals = ^{ar_match_oh, at_match_oh, free_oh, at_match_idx,
-                            arb_grant, rf_full, rf_count};
+  assign unused_signals = ^{ar_match_oh, at_match_oh, free_oh, arb_grant, byp_oh, rf_full,
+                            rf_count, rel_in_ready, rel_valid, rel_count, rel_full, rel_empty};
 
 endmodule

@@ -1,12 +1,12 @@
 // gib_port_wcol: W collector and write line buffer of one slave port.
 //
 // Function: walks the burst at the AW FIFO head line by line; W beats are merged byte by byte
-//   (later beats over earlier ones, so a FIXED burst applies in order) into the line buffer at
-//   the line's byte lanes with their strobes. The beat that completes a line moves the line into
-//   the candidate register as one line request (write, exclusive write or atomic; full_line when
-//   all 64 strobes are set), while the next line collects behind it. A dropped burst consumes its
-//   beats without a request; an illegal atomic with read data leaves a candidate without a flit
-//   that only takes a read slot answered SLVERR.
+//   into the line buffer at the line's byte lanes with their strobes, ANDed with the beat's
+//   active lanes (an atomic takes its whole container). The beat that completes a line moves
+//   the line into the candidate register as one line request (write, exclusive write or atomic;
+//   full_line when all 64 strobes are set), while the next line collects behind it. A dropped
+//   burst consumes its beats without a request; an illegal atomic with read data leaves a
+//   candidate without a flit that only takes a read slot answered SLVERR.
 // Latency: last beat of a line in cycle k, candidate valid in cycle k+1.
 // Handshakes: WREADY is high while an AW is at the FIFO head (W after AW, or in the cycle after
 //   an AW taken together with its first W beat; W before AW waits), except for a line-completing
@@ -65,10 +65,13 @@ module gib_port_wcol #(
   // ---------------------------------------------------------------------------------------
   logic                  started_q;  // past the burst's first line
   logic [PAGE_OFF_W-1:0] ls_off_q;  // first beat of the current line
+  logic [    PAGE_W-1:0] ls_page_q;  // 4 KiB page of the current line
   logic [   BEATS_W-1:0] ls_left_q;  // beats left at the start of the current line
   logic [   BEATS_W-1:0] lb_q;  // beats taken in the current line
   logic [LINE_OFF_W-1:0] boff_q;  // offset of the next beat in the line
   logic [PAGE_OFF_W-1:0] cur_off;
+  logic [    PAGE_W-1:0] cur_page;
+  logic                  page_carry;
   logic [   BEATS_W-1:0] cur_left;
   logic [   BEATS_W-1:0] calc_nbeats;
   logic [   BEATS_W-1:0] line_nbeats;
@@ -81,6 +84,7 @@ module gib_port_wcol #(
   logic [PAGE_OFF_W-1:0] next_off;
 
   assign cur_off  = started_q ? ls_off_q : desc.addr[PAGE_OFF_W-1:0];
+  assign cur_page = started_q ? ls_page_q : desc.addr[ADDR_W-1:PAGE_OFF_W];
   assign cur_left = started_q ? ls_left_q : BEATS_W'(desc.len) + BEATS_W'(1'b1);
 
   gib_port_line_calc u_calc (
@@ -100,6 +104,9 @@ module gib_port_wcol #(
   assign line_nbeats = desc.drop ? cur_left : calc_nbeats;
   assign last_line   = desc.drop || calc_last;
 
+  // An INCR burst continues into the next 4 KiB page (modulo 2^40) after the page's last line.
+  assign page_carry  = !desc.geom.fixed && !desc.geom.wrap && (&cur_off[PAGE_OFF_W-1:LINE_OFF_W]);
+
   // ---------------------------------------------------------------------------------------
   // W acceptance and merge
   // ---------------------------------------------------------------------------------------
@@ -116,19 +123,38 @@ module gib_port_wcol #(
   logic [LINE_BYTES-1:0] lbuf_strb_q;
   logic [ LINE_BITS-1:0] lbuf_data_q;
 
-  assign beat_off    = (lb_q == '0) ? cur_off[LINE_OFF_W-1:0] : boff_q;
-  assign line_done   = (lb_q + BEATS_W'(1'b1) == line_nbeats);
-  assign needs_cand  = line_done && (!desc.drop || desc.rdata);
-  assign s_wready    = desc_valid && (!needs_cand || !cand_valid_q || cand_take);
-  assign w_fire      = s_wvalid && s_wready;
-  assign desc_pop    = w_fire && line_done && last_line;
-  assign wlast_fire  = desc_pop;
-  assign wline_fire  = w_fire && line_done && !desc.drop;
-  assign wlast_wt    = desc.wt;
+  assign beat_off   = (lb_q == '0) ? cur_off[LINE_OFF_W-1:0] : boff_q;
+  assign line_done  = (lb_q + BEATS_W'(1'b1) == line_nbeats);
+  assign needs_cand = line_done && (!desc.drop || desc.rdata);
+  assign s_wready   = desc_valid && (!needs_cand || !cand_valid_q || cand_take);
+  assign w_fire     = s_wvalid && s_wready;
+  assign desc_pop   = w_fire && line_done && last_line;
+  assign wlast_fire = desc_pop;
+  assign wline_fire = w_fire && line_done && !desc.drop;
+  assign wlast_wt   = desc.wt;
+
+  // Active byte lanes of the beat (AXI narrow and unaligned transfers): from the beat's address
+  // to the end of its AWSIZE container; a FIXED burst repeats the first beat's lanes. Strobes
+  // outside them are dropped, so a faulty master writes nothing outside its transfer. An atomic
+  // takes the whole container of each beat, whatever its strobes: its flit's strb is defined
+  // as the outbound data's bytes.
+  logic [NB_W-1:0] lane_lo;
+  logic [NB_W-1:0] lane_al;
+  logic [  NB-1:0] lanes_cont;
+  logic [  NB-1:0] lanes_act;
+  logic [  NB-1:0] lanes_we;
+  logic            is_atomic;
+
+  assign is_atomic   = (desc.op == OP_ATOMIC);
+  assign lane_lo     = beat_off[NB_W-1:0];
+  assign lane_al     = lane_lo & ~NB_W'((32'd1 << desc.geom.size) - 32'd1);
+  assign lanes_cont  = ~(NB'('1) << (32'd1 << desc.geom.size)) << lane_al;
+  assign lanes_act   = is_atomic ? lanes_cont : (lanes_cont & (NB'('1) << lane_lo));
+  assign lanes_we    = is_atomic ? lanes_act : (s_wstrb & lanes_act);
 
   // The beat's bytes sit at its lane of the line; strobes of the first beat of a line start
   // from zero.
-  assign beat_strb   = LINE_BYTES'(s_wstrb) << (32'(beat_off[LINE_OFF_W-1:NB_W]) * NB);
+  assign beat_strb   = LINE_BYTES'(lanes_we) << (32'(beat_off[LINE_OFF_W-1:NB_W]) * NB);
   assign beat_data   = {BPL{s_wdata}};
   assign merged_strb = ((lb_q == '0) ? '0 : lbuf_strb_q) | beat_strb;
 
@@ -160,6 +186,7 @@ module gib_port_wcol #(
       lbuf_data_q <= merged_data;
       if (line_done) begin
         ls_off_q  <= next_off;
+        ls_page_q <= cur_page + PAGE_W'(page_carry);
         ls_left_q <= cur_left - line_nbeats;
       end
     end
@@ -182,7 +209,7 @@ module gib_port_wcol #(
   always_comb begin
     flit             = '0;
     flit.op          = desc.op;
-    flit.line_addr   = {desc.addr[ADDR_W-1:PAGE_OFF_W], cur_off[PAGE_OFF_W-1:LINE_OFF_W]};
+    flit.line_addr   = {cur_page, cur_off[PAGE_OFF_W-1:LINE_OFF_W]};
     flit.port        = PORT_IDX_W'(PORT_INDEX);
     flit.axi_id      = desc.id;
     flit.byte_first  = byte_first;
@@ -197,8 +224,8 @@ module gib_port_wcol #(
     flit.insert      = INSERT_MRU;
     flit.strb        = merged_strb;
     flit.data        = masked_data;
-    flit.full_line   = (desc.op != OP_ATOMIC) && (&merged_strb);
-    if (desc.op == OP_ATOMIC) begin
+    flit.full_line   = !is_atomic && (&merged_strb);
+    if (is_atomic) begin
       flit.atop       = desc.atop;
       flit.size       = desc.atom_size;
       flit.byte_first = desc.atom_first;
@@ -237,6 +264,8 @@ module gib_port_wcol #(
 
   always_comb begin
     wake = '0;
+    // The line being collected (from the cycle its AW reaches the FIFO head) and the formed one
+    if (desc_valid && !desc.drop) wake[bank_of(CFG, flit.line_addr)] = 1'b1;
     if (cand_valid_q && !cand_noflit_q) wake[bank_of(CFG, cand_flit_q.line_addr)] = 1'b1;
   end
 

@@ -7,6 +7,7 @@
 //   Read slots and write slots never overflow: an allocation takes a free slot, a return lands
 //   in a busy slot on a half not yet received, a write done frees a busy write slot, and the
 //   ordering table counters never wrap. Arbiter grants are one-hot. R bursts never interleave.
+//   Atomics use their ID on both channels, seen from the AXI channels.
 // Latency, handshakes: checker only (inputs); attached to every gib_port by the bind below.
 module gib_port_chk #(
     parameter  string         CONFIG = "datacenter_nvme",
@@ -151,6 +152,86 @@ module gib_port_chk #(
 
   a_r_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({s_rvalid, s_bvalid}));
+
+  // ---------------------------------------------------------------------------------------
+  // Atomics use their ID on both channels (Ordering): seen from the AXI channels, an atomic is
+  // outstanding from its AW handshake until its B and, if it returns data, its RLAST have been
+  // taken; no AR or other AW of that ID is taken meanwhile, and an atomic is not taken while a
+  // read or write of its ID is outstanding. Counts per ID of the outstanding reads and writes.
+  // ---------------------------------------------------------------------------------------
+  localparam int unsigned NID = 1 << gib_pkg::SID_W;
+  localparam int unsigned OUT_W = 10;
+
+  logic [NID-1:0][OUT_W-1:0] rd_out_q;
+  logic [NID-1:0][OUT_W-1:0] wr_out_q;
+  logic [NID-1:0]            atom_r_q;
+  logic [NID-1:0]            atom_b_q;
+  logic                      aw_fire;
+  logic                      ar_fire;
+  logic                      rlast_fire;
+  logic                      b_fire;
+  logic                      aw_atomic;
+  logic                      aw_rdata;
+  logic                      ar_id_bad_q;
+  logic                      aw_id_bad_q;
+  logic                      atom_id_bad_q;
+
+  assign aw_fire = s_awvalid && s_awready;
+  assign ar_fire = s_arvalid && s_arready;
+  assign rlast_fire = s_rvalid && s_rready && s_rlast;
+  assign b_fire = s_bvalid && s_bready;
+  assign aw_atomic = (s_awatop != '0);
+  // AtomicLoad, AtomicSwap and AtomicCompare return read data (Interfaces, AWATOP encoding)
+  assign aw_rdata = (s_awatop[5:4] == 2'b10) || (s_awatop == 6'b110000) || (s_awatop == 6'b110001);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_out_q      <= '0;
+      wr_out_q      <= '0;
+      atom_r_q      <= '0;
+      atom_b_q      <= '0;
+      ar_id_bad_q   <= 1'b0;
+      aw_id_bad_q   <= 1'b0;
+      atom_id_bad_q <= 1'b0;
+    end else begin
+      ar_id_bad_q <= ar_fire && (atom_r_q[s_arid] || atom_b_q[s_arid]);
+      aw_id_bad_q <= aw_fire && !aw_atomic && (atom_r_q[s_awid] || atom_b_q[s_awid]);
+      atom_id_bad_q <= aw_fire && aw_atomic && (atom_r_q[s_awid] || atom_b_q[s_awid] ||
+          (rd_out_q[s_awid] != '0) || (wr_out_q[s_awid] != '0));
+      // A response of an ID with an outstanding atomic belongs to that atomic (the rule keeps
+      // the atomic the only transaction of its ID).
+      if (rlast_fire) begin
+        if (atom_r_q[s_rid]) atom_r_q[s_rid] <= 1'b0;
+        else if (rd_out_q[s_rid] != '0) rd_out_q[s_rid] <= rd_out_q[s_rid] - 1'b1;
+      end
+      if (b_fire) begin
+        if (atom_b_q[s_bid]) atom_b_q[s_bid] <= 1'b0;
+        else if (wr_out_q[s_bid] != '0) wr_out_q[s_bid] <= wr_out_q[s_bid] - 1'b1;
+      end
+      if (ar_fire) begin
+        rd_out_q[s_arid] <= rd_out_q[s_arid] + 1'b1 -
+            OUT_W'(rlast_fire && (s_rid == s_arid) && !atom_r_q[s_rid]);
+      end
+      if (aw_fire && aw_atomic) begin
+        atom_b_q[s_awid] <= 1'b1;
+        atom_r_q[s_awid] <= aw_rdata;
+      end else if (aw_fire) begin
+        wr_out_q[s_awid] <= wr_out_q[s_awid] + 1'b1 -
+            OUT_W'(b_fire && (s_bid == s_awid) && !atom_b_q[s_bid]);
+      end
+    end
+  end
+
+  // No AR and no other AW of an ID is taken while an atomic of that ID is outstanding
+  a_id_ar_not_atomic :
+  assert property (@(posedge clk) disable iff (!rst_n) !ar_id_bad_q);
+
+  a_id_aw_not_atomic :
+  assert property (@(posedge clk) disable iff (!rst_n) !aw_id_bad_q);
+
+  // An atomic is taken only while its ID has no outstanding read, write or atomic
+  a_id_atomic_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) !atom_id_bad_q);
 
   // ---------------------------------------------------------------------------------------
   // Line request output, returns and write done

@@ -1,0 +1,407 @@
+Slave port microarchitecture
+============================
+
+.. contents::
+   :local:
+   :depth: 2
+
+This chapter describes ``gib_port``, the AXI4 slave port with AXI5 atomics, one instance
+per requester. It turns AXI bursts into line requests (``gib_line_req_if``), keeps AXI order
+per ID, merges the returns of a burst that spans banks back into burst order, and answers
+unsupported requests itself. The rules it implements are those of :doc:`interfaces`
+(``gib_port`` port list, line request, read return, write done, power port side),
+:doc:`ordering` (per-ID order, atomics' IDs, non-interleaved R, slot allocation, burst
+merge, W order) and :doc:`errors` (requests the IP does not support).
+
+Structure
+---------
+
+.. code-block:: text
+
+            AR ----> gib_port_ar ----------------------+ read line candidate
+                     decode, AR FIFO (2),              |
+                     read splitter                     v
+                          | claim                  +---------+     +-------------+
+                          v                        | request |---->| request     |--> req_o
+                     gib_port_rob  <---- alloc ----| arbiter |     | register    |
+   R <-- R FIFO (2) <- read ordering table,        | (RR, 2) |     +-------------+
+                       read slots, R scheduler     +---------+
+                          ^   ^ rd_ret_i               ^
+                          |   | (ready high)           | write line candidate
+                          |   |                        |
+            AW ----> gib_port_aw ----> gib_port_wcol --+
+                     decode, atomics,  W collector,
+                     AW FIFO (2)       line buffer, candidate register
+                          | claim           | lines formed, last W
+                          v                 v
+   B <-- B register <- gib_port_btrk: write ordering table, write transactions,
+                       write slots, B scheduler  <--- wr_done_i (ready high)
+
+.. list-table:: Submodules (``rtl/port/``)
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - Function
+   * - ``gib_port``
+     - Instantiates the submodules; request arbiter and request register; ``busy`` and
+       ``wake``.
+   * - ``gib_port_ar``
+     - AR decode, read ordering table claim, AR FIFO, read splitter.
+   * - ``gib_port_aw``
+     - AW decode (bursts, exclusives, atomic legality), claims in both ordering tables,
+       AW FIFO.
+   * - ``gib_port_wcol``
+     - W collector: walks the head AW line by line, masks and merges W beats into the line
+       buffer, forms the write line request in its candidate register.
+   * - ``gib_port_rob``
+     - Read ordering table, read slots (the reorder buffer), R scheduler and R FIFO.
+   * - ``gib_port_btrk``
+     - Write ordering table, write transactions, write slots, B scheduler and B register.
+   * - ``gib_port_burst_dec``
+     - Decode of one burst's address fields: total bytes, lines touched, WRAP container,
+       unsupported cases, exclusive rules. Combinational; used by the AR and AW stages.
+   * - ``gib_port_line_calc``
+     - Geometry of the current line of a burst: beats in the line, byte range, beat
+       stepping and the next line. Combinational; used by the read splitter and the W
+       collector.
+   * - ``gib_port_pkg``
+     - Burst geometry, slot metadata and the AR and AW descriptors.
+
+Sizes
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 30
+
+   * - Structure
+     - main
+     - smallest
+     - Set by
+   * - Read slots (lines of reorder buffer)
+     - 32
+     - 8
+     - ``CFG.rslots_per_port``
+   * - Write slots; write transactions
+     - 16; 16
+     - 4; 4
+     - ``CFG.wslots_per_port``
+   * - Ordering table entries, read and write
+     - 16 each
+     - 4 each
+     - ``CFG.ids_tracked``
+   * - AR FIFO, AW FIFO, R FIFO
+     - 2 each
+     - 2 each
+     - fixed
+   * - Reorder buffer data (flops)
+     - 16,384 bits
+     - 4,096 bits
+     - slots x 512
+
+The reorder buffer is kept in flops, not in a RAM: after a return is bypassed at the head of
+its ID, the next beat must leave in the next cycle, which the registered read of a 1R1W RAM
+could give only with a two-beat look-ahead. A write slot holds no data: the line's data and
+strobes travel in the line request, so a write slot holds only the index of its write
+transaction until the line's write done returns.
+
+Read path
+---------
+
+AR stage
+~~~~~~~~
+
+The AR is decoded combinationally from the AR inputs (``gib_port_burst_dec``):
+
+- unsupported bursts (reserved ``ARBURST``, ``ARSIZE`` wider than the bus, WRAP with a
+  length other than 2, 4, 8 or 16 beats or a start unaligned to ``ARSIZE``) are marked
+  as errors: they send no line request and are answered from one read slot with
+  ``ARLEN + 1`` beats of zero data and SLVERR (:doc:`errors`);
+- an exclusive read (``ARLOCK`` 1) becomes ``OP_EXCL_READ`` only if it meets the AXI
+  exclusive rules and touches one line; otherwise it is a plain ``OP_READ``;
+- ``pc`` is ``ARUSER[11:0]`` on a port with a PC (``CFG.pc_port_mask``), else
+  ``gib_pkg::pc_context``; ``partition`` is folded into range; ``read_alloc`` is
+  ``ARCACHE[2]``.
+
+``s_arready`` is high when ``pwr.hold`` is low, the AR FIFO has room and the read ordering
+table accepts the ID (see below). The handshake writes the decoded descriptor, with its
+ordering table entry, into the two-entry AR FIFO.
+
+Read splitter
+~~~~~~~~~~~~~
+
+The splitter walks the burst at the AR FIFO head one line a cycle and offers each line as a
+read line candidate: the flit and the metadata of its read slot (first beat's offset, beat
+step, offset bits that advance, beats in the slot, whether the slot ends the burst). The
+line geometry (``gib_port_line_calc``) is:
+
+- INCR: the beats up to the end of the line; the first beat of an unaligned burst starts
+  at its address, later beats are aligned to ``ARSIZE``. A burst continues into the next
+  4 KiB page after a page's last line (modulo 2^40).
+- WRAP with a container of at most one line (at most 64 bytes): the whole burst is one line
+  request covering the container.
+- WRAP with a container of more than a line (up to 16 beats of 16 bytes, 256 bytes): line
+  by line, the container's first line following its last; a start inside a line visits that
+  line twice (first and last line request).
+- FIXED: one line request per beat, each for the same bytes, so each beat's read is
+  performed after the earlier beats.
+
+``byte_first`` and ``byte_last`` cover the beats in the line. A candidate is taken only when
+the request arbiter grants it, which allocates its read slot in the same cycle; the splitter
+then steps to the next line, and the head leaves the FIFO with its last line. The splitter
+therefore allocates read slots in AR order, one per line, before each line request leaves;
+a burst longer than the free slots sends its first lines and the rest as slots free.
+
+Read ordering table
+~~~~~~~~~~~~~~~~~~~
+
+``CFG.ids_tracked`` entries, each with an ID, a count of outstanding bursts, an atomic flag
+and the head and tail of the ID's chain of read slots. The lookup is a parallel compare of
+the ID against every valid entry.
+
+- An AR joins the valid entry of its ID, or takes a free one; it waits
+  (``s_arready`` low) when no entry is free, when its ID's entry is held by an atomic, when
+  the write ordering table holds an atomic of that ID (or the B register holds such an
+  atomic's B), and in a cycle in which an atomic is accepted on AW.
+- An atomic with read data takes a fresh entry (flag set); an atomic of any kind is
+  accepted only while the table has no entry for its ID.
+- A burst leaves its entry's count when its RLAST beat is taken on R (a two-entry release
+  FIFO follows the RLAST beats through the R FIFO), so an ID stays in use until its last
+  beat has actually been sent. An entry is free when its count is zero.
+
+Read slots and reorder buffer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A granted read line candidate takes the lowest free slot: the slot is marked busy, its
+metadata is written and the slot is appended to its ID's chain (the chain of one ID is
+therefore in AR order). The slot number goes into the flit's ``rslot``. Each read return
+writes its half (256 bits and two responses) into its slot and sets the half's arrival bit;
+``rd_ret_i.ready`` is high at all times. A slot is freed when it has been drained and both
+halves have arrived, so a late half never lands in a reused slot. An error answer's slot is
+allocated with both halves marked arrived and SLVERR responses, and its beats carry zero
+data.
+
+R scheduler
+~~~~~~~~~~~
+
+An ID is ready to start a burst when its head slot holds the half of its first beat, or
+that half arrives in this cycle. Between bursts a round-robin arbiter picks one of the IDs
+whose first half is already held (a choice from registers only, so it does not wait for the
+return); when there is none, an ID whose first half arrives in this cycle starts at once, its
+head slot being the return's slot (bypass). An ID passed over for one already ready is ready
+itself in the next cycle. The scheduler then stays on the chosen ID until the burst's RLAST
+(R beats of one burst are never interleaved). Inside a burst it sends one beat a cycle from
+the ID's head slot, stepping the beat offset by the slot metadata (INCR, WRAP inside the
+container, FIXED); when the slot's last beat leaves, the next slot of the chain becomes the
+head. If a later line of the burst has not returned, R has a gap; no other burst fills it.
+
+Each beat selects its data either from the slot or, when the half it needs arrives in this
+cycle, straight from the return (bypass), and is written into the two-entry R FIFO whose
+outputs drive the R channel. A return in cycle *k* that holds the next beat therefore gives
+``s_rvalid`` in cycle *k* + 1. Since a burst whose first half is present is ready while the
+previous burst's last beat leaves, bursts follow each other on R without an idle cycle.
+
+Deadlock hazard. While R is inside a burst whose next line has no slot yet, only that
+burst's own drained slots can free, and the splitter is working on that very burst (slots
+are allocated in AR order). A write-side candidate that takes a read slot (an atomic with
+read data, or an illegal atomic answered SLVERR on R) is therefore eligible only while at
+least two slots are free, so it never takes the last one.
+
+Write path
+----------
+
+AW stage
+~~~~~~~~
+
+The AW is decoded like an AR (unsupported bursts: SLVERR on B, W beats consumed, no line
+request), plus:
+
+- an exclusive write (``AWLOCK`` 1, ``AWATOP`` 0) becomes ``OP_EXCL_WRITE`` if it meets the
+  AXI exclusive rules and touches one line; otherwise it is completed by the port with OKAY,
+  writing nothing;
+- an atomic (``AWATOP`` not 0) is checked against the legal atomics of :doc:`interfaces`
+  (decision: legal atomics): AtomicStore, AtomicLoad and AtomicSwap of 1, 2, 4 or 8 bytes in
+  one INCR beat aligned to the size; AtomicCompare of 2 to 32 bytes aligned to half the
+  size, in one INCR beat when it fits the bus, else in full-width beats, INCR from the
+  container start and WRAP from its upper half; ``AWLOCK`` 0; no reserved ``AWATOP``. An
+  illegal atomic sends no flit and is answered SLVERR on B and, if it returns data, on its
+  R beats.
+
+``s_awready`` is high when ``pwr.hold`` is low, the AW FIFO has room, a write transaction
+entry is free and both ordering tables accept the ID:
+
+- an atomic needs its ID unused on both channels: no read ordering table entry, no write
+  ordering table entry and no B of that ID waiting in the B register; an atomic with read
+  data also needs a free read ordering table entry;
+- any other write waits while an atomic holds its ID on either channel.
+
+In the cycle an atomic is accepted no AR is accepted, so an AR of the same ID cannot pass
+the lookup before the atomic's entry is visible; the atomic's ID then stays in use until its
+B has been taken and, for AtomicLoad, AtomicSwap and AtomicCompare, its RLAST has been
+taken (:doc:`ordering`, atomics use their ID on both channels).
+
+W collector
+~~~~~~~~~~~
+
+W beats belong to the AW at the AW FIFO head (``s_wready`` is low while the FIFO is empty;
+W before its AW waits). The collector walks that burst line by line with the same line
+geometry as the read splitter and frames the burst by ``AWLEN`` (``WLAST`` is not used).
+Each beat's strobes are ANDed with the byte lanes its address and ``AWSIZE`` make active
+(from the beat's address to the end of its ``AWSIZE`` container; for FIXED the first beat's
+lanes on every beat), then the beat is merged into the line buffer at its lanes. For an
+atomic the whole container of each beat is taken, since its flit's ``strb`` is defined as
+the outbound data's bytes. The beat that completes a line moves the line into the candidate
+register as one write, exclusive write or atomic line request (``full_line`` when all 64
+strobes are set; bytes without strobe are zero in ``data``), while the next line already
+collects behind it. A line-completing beat waits (``s_wready`` low) only while the candidate
+register is full and not taken in that cycle. A dropped transaction consumes its beats and
+forms no line, except that an illegal atomic with read data leaves a candidate without a
+flit, which only takes a read slot answered SLVERR.
+
+Atomic and exclusive flits
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An atomic is one flit: ``op`` ``OP_ATOMIC``, ``atop`` = ``AWATOP``, ``size`` = log2 of the
+outbound size (``AWSIZE`` + log2(``AWLEN`` + 1)), ``byte_first`` = ``AWADDR[5:0]``,
+``byte_last`` = ``byte_first`` + inbound size - 1 (half the outbound size for
+AtomicCompare), ``strb`` the outbound container, ``data`` at its byte lanes. An atomic
+holds a write slot, and a read slot if it returns data; its R beats are
+``max(1, inbound size / bus bytes)`` beats of bus width from the slot, starting at the
+beat that holds ``AWADDR`` and wrapping inside the inbound value, with ``RID`` = ``AWID``.
+Exclusive flits are plain reads and writes with ``op`` ``OP_EXCL_READ`` or
+``OP_EXCL_WRITE``; the B of an exclusive write starts as EXOKAY and takes the worst of it
+and the bank's response (OKAY when the monitor was not armed).
+
+Write ordering table, write transactions and slots
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each accepted AW takes a write transaction entry (``CFG.wslots_per_port`` of them) holding
+its line count, done count, merged response and a W-complete flag; the write ordering table
+(``CFG.ids_tracked`` entries) links each ID's transactions in AW order and marks atomics.
+The response starts as SLVERR for unsupported bursts and illegal atomics, OKAY for a failed
+exclusive and EXOKAY for an exclusive write.
+
+Lines are counted as the W collector forms them, in the same cycle as the last W beat for
+the last line, so a transaction is never seen complete before its last line is counted. A
+granted write line candidate takes the lowest free write slot, which holds its transaction
+index and goes into the flit's ``wslot``. Each write done frees its slot, counts one line of
+its transaction and merges its response (DECERR over SLVERR over OKAY; EXOKAY only if both
+are EXOKAY). A write slot frees at its line's write done, not at the burst's B, so a burst
+longer than the write slots streams as its lines complete.
+
+B scheduler
+~~~~~~~~~~~
+
+A transaction is complete when its last W beat has been taken and every line is done. Each
+cycle a round-robin arbiter over the ordering table picks one ID whose head transaction is
+complete and loads its B into the B register (when empty or being taken); the transaction
+and its chain position are released then. B responses of one ID thus keep AW order, and
+different IDs may pass each other.
+
+Request arbiter and request register
+------------------------------------
+
+The read and the write line candidates take turns (round robin) for the one request register
+behind ``req_o``. A candidate is eligible when everything it takes in the granting cycle is
+free: the request register (empty or being taken), unless it carries no flit; a read slot
+for reads, error answers and atomics with read data (two free slots for the write side, see
+the deadlock hazard above); a write slot for write flits. The slots are allocated and the
+flit, with ``rslot`` and ``wslot`` filled in, is loaded into the request register in the
+granting cycle. ``req_o.valid`` and ``req_o.flit`` come from the register and are held until
+``req_o.ready``.
+
+Power: hold, busy and wake
+--------------------------
+
+- ``pwr.hold`` holds ``s_arready`` and ``s_awready`` low; accepted transactions complete,
+  including their W beats, R beats and B.
+- ``pwr.busy`` is high while ``s_arvalid`` or ``s_awvalid`` is high or any accepted
+  transaction is in the port: an AR or AW FIFO entry, a burst being split or collected, a
+  candidate, the request register, a read ordering table entry (until RLAST is taken), a busy
+  read or write slot, a write transaction or a B waiting in the B register.
+- ``pwr.wake[b]`` is combinational from registers only: high for bank *b* while an AR or AW
+  waits behind its FIFO's head with its first line in bank *b*, while the read splitter
+  offers or the W collector collects a line of bank *b*, and while the W collector's
+  candidate register or the request register holds a flit for bank *b*. It is therefore high
+  from cycle 1 after the AR or AW handshake until the flit leaves, as ``gib_pwr_port_if``
+  requires. It is not raised in the handshake cycle itself: that would put a path from the
+  AXI address inputs through the ordering table lookups to ``wake``, which the 500 MHz
+  budget of an input-to-output path does not allow.
+
+Latency and throughput
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 20 36
+
+   * - Path
+     - Cycles
+     - Budget (:doc:`architecture`, read-hit latency budget)
+   * - AR handshake (cycle 0) to ``req_o.valid``
+     - 2 (cycle 2)
+     - port 2 cycles
+   * - ``rd_ret_i.valid`` (cycle *k*) to ``s_rvalid``, burst at the head of its ID
+     - 1 (cycle *k* + 1)
+     - port 1 cycle
+   * - Last write done of a complete burst (cycle *k*) to ``s_bvalid``
+     - 2 (cycle *k* + 2)
+     - none stated
+   * - Last W beat of a line (cycle *k*) to write line candidate valid
+     - 1 (cycle *k* + 1)
+     - none stated
+
+The port's share of the ten-cycle read-hit budget is thus 2 + 1 cycles. Throughput: one line
+request a cycle into ``req_o`` (reads and writes share it), one read return transfer of 256
+bits a cycle, one R beat a cycle with no idle cycle between bursts whose first lines have
+returned, one W beat a cycle, one B a cycle. A 128-bit port needs one line every four cycles
+(0.25 lines a cycle) for the hit-bandwidth target, and the port's 32 read slots exceed the
+24 lines a port needs so that the ports do not limit the miss-bandwidth target
+(:doc:`architecture`).
+
+These figures are checked by ``port_timing`` and ``port_timing_client`` (``tb_gib_port``:
+AR handshake to line request by cycle 2, ``wake`` in cycle 1, return to first R beat in one
+cycle, back-to-back bursts of one and of several IDs without a bubble) and, for the whole
+read-hit path, by ``top_perf_hit_latency`` (see :doc:`testplan`), which measured 10 cycles
+from AR handshake to first R beat for every port and bank of the main configuration (seed 1),
+meeting the target of at most 10.
+
+Timing at 500 MHz was checked by synthesizing the port alone in the main configuration
+(``make synth-unit UNIT=port CONFIG=datacenter_nvme``: ASAP7, slow corner, before placement,
+30 % of the cycle as delay on every input and output). Every register-to-register and
+input-to-register path meets 2 ns; the R scheduler's paths from ``rd_ret_i`` through the
+bypass choice and the slot multiplexers have about 50 ps of slack. One input-to-output path
+fails, by 103 ps: ``s_awid`` through the read ordering table lookup of the AW stage, the
+atomic's acceptance and the rule that no AR is taken in the cycle an atomic is, to
+``s_arready`` (800 ps are left to such a path). It is a known issue of the port: the rule
+can be decided from ``s_awvalid``, ``s_awatop`` and a compare of ``s_arid`` with ``s_awid``
+alone (hold an AR of the same ID, or one needing a new entry, while an atomic with read data
+is offered), without the lookup. The figures are before placement; the layout flow gives the
+final word.
+
+Assertions
+----------
+
+Bound checkers in ``dv/assert/port/``:
+
+- ``gib_port_chk`` (bound to ``gib_port``): AXI handshake stability on AR, AW, W, R and B;
+  R bursts not interleaved; ``req_o`` held until ready; ``rd_ret_i.ready`` and
+  ``wr_done_i.ready`` always high; request arbiter grant one-hot; a read slot allocation
+  takes a free slot, a return lands in a busy slot on a half not yet received, a write slot
+  allocation takes a free slot and a write done frees a busy one; ordering table counters
+  never wrap; AXI-level ID rule: no AR or non-atomic AW accepted while an atomic of its ID
+  is outstanding, no atomic accepted while its ID has an outstanding read or write.
+- ``gib_port_ar_chk``, ``gib_port_aw_chk``, ``gib_port_wcol_chk``, ``gib_port_rob_chk`` and
+  ``gib_port_btrk_chk`` (bound to the submodules): hold blocks AR and AW; candidates held
+  stable until taken; lines of one or more beats within the burst; write strobes only inside
+  the flit's byte range, atomic strobes exactly the outbound container, data zero outside
+  the strobes, ``full_line`` exactly when all 64 strobes are set; ordering table lookups
+  one-hot
+  (one entry per ID); at most one ordering table claim a cycle; the release FIFO never
+  overflows; the R scheduler works only on a valid entry, and at most one ID starts by
+  bypass, its head slot being the return's; a write done belongs to a valid transaction and
+  to a line formed for it and not yet done; a B is loaded only for a complete transaction.
+
+The FIFOs, arbiters and priority encoders inside the port carry the common cells' own bound
+checkers.
