@@ -76,7 +76,8 @@ folders:
      - ``rtl/port/``
      - One per slave port. AXI4 channel registers, per-ID ordering tables for reads and
        writes, burst splitting into one line request per line, read reorder buffer with
-       one read slot per line, write slots holding a line of data and strobes each,
+       one read slot per line, a write collector of W beats and strobes per line and
+       write slots that track each line until its write done,
        ordered merge of the responses of a burst that spans banks, early bank wake.
    * - Request crossbar ``gib_req_xbar``
      - ``rtl/xbar/``
@@ -630,7 +631,8 @@ codewords of the line in word order: word *w* (bytes ``8w`` to ``8w+7``) occupie
 
 Other storage (informative; each unit's microarchitecture chapter sizes it): per port, a
 read reorder buffer of ``rslots_per_port`` lines (main 32 x 512 bits) and write slots of
-``wslots_per_port`` lines with strobes (main 16 x 576 bits); per bank, MSHR merge buffers,
+``wslots_per_port`` entries (each holds its write transaction's index: the line's data
+and strobes travel in the flit, collected by the port's write collector); per bank, MSHR merge buffers,
 the fill-response buffer, the victim buffer (main 8 lines), the replay queue
 (``replay_depth`` flits); in the prefetcher, the history ring (``hist_entries``), the delta
 table (``dt_sets`` x ``dt_ways``), the prefetch queue and buffer. Any of these above 4,096

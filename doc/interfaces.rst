@@ -267,8 +267,10 @@ write slot only. All slots of a request are allocated before its flit leaves the
 **Decision (narrow, unaligned and FIXED bursts).** The port splits INCR bursts at line
 boundaries into one flit per line, with ``byte_first``/``byte_last`` covering the beats
 in that line (the first beat of an unaligned burst starts at its address). A WRAP burst
-whose wrap container lies in one line (at most 64 bytes, always true for 128-bit and
-64-bit ports with legal lengths) is one flit covering the container. A FIXED burst is one
+whose wrap container lies in one line (at most 64 bytes) is one flit covering the
+container; a larger container (up to 16 beats of 16 bytes, 256 bytes) is split line by
+line in wrap order, the container's first line following its last, and a start inside a
+line visits that line twice (first and last flit). A FIXED burst is one
 flit per beat, so that each beat's read sees the effect of earlier beats in order and
 each beat's write lands in order.
 
