@@ -163,7 +163,8 @@ the ID against every valid entry.
 - An AR joins the valid entry of its ID, or takes a free one; it waits
   (``s_arready`` low) when no entry is free, when its ID's entry is held by an atomic, when
   the write ordering table holds an atomic of that ID (or the B register holds such an
-  atomic's B), and in a cycle in which an atomic is accepted on AW.
+  atomic's B), while an atomic of the same ID is offered on AW, and, if it needs a free
+  entry, while an atomic with read data is offered on AW (see AW acceptance).
 - An atomic with read data takes a fresh entry (flag set); an atomic of any kind is
   accepted only while the table has no entry for its ID.
 - A burst leaves its entry's count when its RLAST beat is taken on R (a two-entry release
@@ -236,10 +237,19 @@ entry is free and both ordering tables accept the ID:
   data also needs a free read ordering table entry;
 - any other write waits while an atomic holds its ID on either channel.
 
-In the cycle an atomic is accepted no AR is accepted, so an AR of the same ID cannot pass
-the lookup before the atomic's entry is visible; the atomic's ID then stays in use until its
-B has been taken and, for AtomicLoad, AtomicSwap and AtomicCompare, its RLAST has been
-taken (:doc:`ordering`, atomics use their ID on both channels).
+While an atomic is offered (``s_awvalid`` high, ``AWATOP`` not 0), whether or not it is
+accepted in that cycle, the port holds an AR whose ``ARID`` equals ``AWID``; while the
+offered atomic returns data (AtomicLoad, AtomicSwap, AtomicCompare) it also holds an AR that
+needs a free read ordering table entry. So an AR of the atomic's ID cannot pass the lookup
+before the atomic's entry is visible, and an AR and an atomic accepted in the same cycle take
+different entries (the AR joins the valid entry of its own ID, the atomic takes a free one).
+The hold is decided from ``s_awvalid``, ``s_awatop`` and the compare of ``s_arid`` with
+``s_awid``, not from the atomic's acceptance, which depends on the lookups of ``AWID`` in
+both ordering tables: no path runs from those lookups to ``s_arready``. It is conservative:
+an AR is held for as long as such an atomic waits on AW, and an AR of the atomic's ID then
+waits behind it. The atomic's ID stays in use until its B has been taken and, for
+AtomicLoad, AtomicSwap and AtomicCompare, its RLAST has been taken (:doc:`ordering`, atomics
+use their ID on both channels).
 
 W collector
 ~~~~~~~~~~~
@@ -369,16 +379,13 @@ meeting the target of at most 10.
 
 Timing at 500 MHz was checked by synthesizing the port alone in the main configuration
 (``make synth-unit UNIT=port CONFIG=datacenter_nvme``: ASAP7, slow corner, before placement,
-30 % of the cycle as delay on every input and output). Every register-to-register and
-input-to-register path meets 2 ns; the R scheduler's paths from ``rd_ret_i`` through the
-bypass choice and the slot multiplexers have about 50 ps of slack. One input-to-output path
-fails, by 103 ps: ``s_awid`` through the read ordering table lookup of the AW stage, the
-atomic's acceptance and the rule that no AR is taken in the cycle an atomic is, to
-``s_arready`` (800 ps are left to such a path). It is a known issue of the port: the rule
-can be decided from ``s_awvalid``, ``s_awatop`` and a compare of ``s_arid`` with ``s_awid``
-alone (hold an AR of the same ID, or one needing a new entry, while an atomic with read data
-is offered), without the lookup. The figures are before placement; the layout flow gives the
-final word.
+30 % of the cycle as delay on every input and output). Every path meets 2 ns, with a worst
+slack of 37 ps on the R scheduler's paths from ``rd_ret_i`` through the bypass choice to the
+ordering table's slot chain flags. The input-to-output paths have 800 ps: ``s_arid`` through
+the read ordering table lookup to ``s_arready`` has 64 ps of slack and ``s_awid`` to
+``s_awready`` 56 ps. No path runs from ``s_awid`` through the AW lookups to ``s_arready``,
+since the AR hold for an offered atomic is decided without them (see AW acceptance). The
+figures are before placement; the layout flow gives the final word.
 
 Assertions
 ----------
@@ -390,18 +397,20 @@ Bound checkers in ``dv/assert/port/``:
   ``wr_done_i.ready`` always high; request arbiter grant one-hot; a read slot allocation
   takes a free slot, a return lands in a busy slot on a half not yet received, a write slot
   allocation takes a free slot and a write done frees a busy one; ordering table counters
-  never wrap; AXI-level ID rule: no AR or non-atomic AW accepted while an atomic of its ID
-  is outstanding, no atomic accepted while its ID has an outstanding read or write.
+  never wrap; AXI-level ID rule: no AR accepted while an atomic of its ID is outstanding
+  or in the cycle one is accepted, no non-atomic AW accepted while an atomic of its ID is
+  outstanding, no atomic accepted while its ID has an outstanding read or write.
 - ``gib_port_ar_chk``, ``gib_port_aw_chk``, ``gib_port_wcol_chk``, ``gib_port_rob_chk`` and
   ``gib_port_btrk_chk`` (bound to the submodules): hold blocks AR and AW; candidates held
   stable until taken; lines of one or more beats within the burst; write strobes only inside
   the flit's byte range, atomic strobes exactly the outbound container, data zero outside
   the strobes, ``full_line`` exactly when all 64 strobes are set; ordering table lookups
-  one-hot
-  (one entry per ID); at most one ordering table claim a cycle; the release FIFO never
-  overflows; the R scheduler works only on a valid entry, and at most one ID starts by
-  bypass, its head slot being the return's; a write done belongs to a valid transaction and
-  to a line formed for it and not yet done; a B is loaded only for a complete transaction.
+  one-hot (one entry per ID); an AR claim and an atomic claim in one cycle name different
+  entries, and no AR claim is made of an offered atomic's ID, nor of a free entry while an
+  atomic with read data is offered; the release FIFO never overflows; the R scheduler works
+  only on a valid entry, and at most one ID starts by bypass, its head slot being the
+  return's; a write done belongs to a valid transaction and to a line formed for it and not
+  yet done; a B is loaded only for a complete transaction.
 
 The FIFOs, arbiters and priority encoders inside the port carry the common cells' own bound
 checkers.

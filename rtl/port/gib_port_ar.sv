@@ -7,7 +7,9 @@
 // Latency: AR handshake in cycle 0, candidate valid in cycle 1 from the FIFO head registers, so
 //   the port's request register holds the first line request in cycle 2.
 // Handshakes: ARREADY is low while pwr hold is high, the FIFO is full or the ordering table
-//   refuses the ID. cand_take: the candidate was granted (slot allocated, request loaded).
+//   refuses the ID (also while an atomic of that ID, or, for an AR that needs a free entry, an
+//   atomic with read data is offered on AW). cand_take: the candidate was granted (slot
+//   allocated, request loaded).
 module gib_port_ar #(
     parameter string         CONFIG     = "datacenter_nvme",
     parameter gib_pkg::cfg_t CFG        = gib_pkg::cfg_by_name(CONFIG),

@@ -37,10 +37,11 @@ module gib_port_aw #(
     output logic                                              wclaim_fire,
     output gib_pkg::axi_resp_e                                wclaim_resp,
     // Read ordering table: AWID lookup, and the claim of an atomic with read data
-    output logic                                              rclaim_valid,   // atomic taken
-    input  logic                                              rclaim_busy,    // AWID has reads
-    input  logic                                              rclaim_atom,    // held by an atomic
-    input  logic                                              rclaim_free,    // an entry is free
+    output logic                                              rclaim_offer,     // atomic offered
+    output logic                                              rclaim_offer_rd,  // ...with R data
+    input  logic                                              rclaim_busy,      // AWID has reads
+    input  logic                                              rclaim_atom,      // held by an atomic
+    input  logic                                              rclaim_free,      // an entry is free
     input  logic                   [ gib_port_pkg::ENT_W-1:0] rclaim_ent,
     output logic                                              rclaim_fire,
     // Accepted bursts toward the W collector
@@ -216,9 +217,13 @@ module gib_port_aw #(
   assign s_awready = !hold && fifo_in_ready && wclaim_ok && rd_ok;
   assign wclaim_fire = s_awvalid && s_awready;
   assign rclaim_fire = wclaim_fire && dec.rdata;
-  // In the cycle an atomic is taken no AR is taken, so an AR of the same ID cannot slip past
-  // the lookup, and the two claims never take the same free read ordering table entry.
-  assign rclaim_valid = wclaim_fire && is_atomic;
+  // While an atomic is offered the read ordering table holds an AR of the same ID, and while
+  // one with read data is offered also an AR that needs a free entry, whether the atomic is
+  // taken or not: an AR cannot slip past the atomic's lookup of its ID, and the two claims of
+  // a cycle never name the same entry. Decided from AWVALID and AWATOP alone, not from the
+  // acceptance, so that no path runs from the AW lookups to s_arready.
+  assign rclaim_offer = s_awvalid && is_atomic;
+  assign rclaim_offer_rd = s_awvalid && dec.rdata;
 
   gib_fifo #(
       .WIDTH       ($bits(wr_desc_t)),

@@ -31,7 +31,8 @@ module gib_port_rob #(
     input logic ar_claim_fire,
     input logic ar_id_atom,  // an atomic holds ARID on the write channel
     // AWID lookup and ordering table claim from the AW stage (atomic with read data)
-    input logic at_claim_valid,  // an atomic is taken: no AR claim in this cycle
+    input logic at_offer,  // an atomic is offered: no AR claim of its ID
+    input logic at_offer_rd,  // one with read data: no AR claim of a free entry
     input logic [gib_pkg::SID_W-1:0] at_claim_id,
     output logic at_id_busy,  // AWID has an entry (reads or an atomic outstanding)
     output logic at_id_atom,  // AWID's entry is held by an atomic
@@ -129,6 +130,7 @@ module gib_port_rob #(
   logic             ar_hit;
   logic             at_hit;
   logic             free_any;
+  logic             ar_at_hold;
 
   always_comb begin
     for (int unsigned e = 0; e < IDT; e++) begin
@@ -165,14 +167,19 @@ module gib_port_rob #(
   );
 
   // An atomic takes a fresh entry (its ID must not be in use); a read joins its ID's entry
-  // unless an atomic holds it (on either channel), else takes a free one. No AR is taken in the
-  // cycle an atomic is, so at most one claim fires a cycle. An entry stays in use until the
-  // RLAST of its last burst has been taken on R (see the release FIFO).
+  // unless an atomic holds it (on either channel), else takes a free one. While an atomic is
+  // offered on AW (taken or not) no AR of its ID is taken, and while one with read data is
+  // offered no AR that needs a free entry: an AR cannot pass the atomic's lookup before the
+  // atomic's entry is visible, and two claims in one cycle always name different entries (the
+  // AR's valid entry, the atomic's free one). The hold is decided from AWVALID, AWATOP and an
+  // ID compare, not from the atomic's acceptance, which depends on the AWID lookups. An entry
+  // stays in use until the RLAST of its last burst has been taken on R (see the release FIFO).
   assign at_id_busy = at_hit;
   assign at_id_atom = at_hit && ent_atom_q[at_match_idx];
   assign at_free = free_any;
   assign at_claim_ent = ENT_W'(free_idx);
-  assign ar_claim_ok  = !at_claim_valid && !ar_id_atom &&
+  assign ar_at_hold = (at_offer && (ar_claim_id == at_claim_id)) || (at_offer_rd && !ar_hit);
+  assign ar_claim_ok  = !ar_at_hold && !ar_id_atom &&
       (ar_hit ? !ent_atom_q[ar_match_idx] : free_any);
   assign ar_claim_ent = ENT_W'(ar_hit ? ar_match_idx : free_idx);
 

@@ -194,7 +194,9 @@ module gib_port_chk #(
       aw_id_bad_q   <= 1'b0;
       atom_id_bad_q <= 1'b0;
     end else begin
-      ar_id_bad_q <= ar_fire && (atom_r_q[s_arid] || atom_b_q[s_arid]);
+      // An AR taken in the cycle its ID's atomic is taken would be outstanding with it
+      ar_id_bad_q <= ar_fire && (atom_r_q[s_arid] || atom_b_q[s_arid] ||
+          (aw_fire && aw_atomic && (s_awid == s_arid)));
       aw_id_bad_q <= aw_fire && !aw_atomic && (atom_r_q[s_awid] || atom_b_q[s_awid]);
       atom_id_bad_q <= aw_fire && aw_atomic && (atom_r_q[s_awid] || atom_b_q[s_awid] ||
           (rd_out_q[s_awid] != '0) || (wr_out_q[s_awid] != '0));

@@ -1,12 +1,13 @@
 // gib_port_rob_chk: bound checker of gib_port_rob (read ordering table, slots, R scheduler).
 //
-// Function: an ID has at most one read ordering table entry (lookups one-hot or zero); at most
-//   one claim a cycle, an AR claim only when accepted by the table, an atomic claim only on a
-//   free entry with its ID unused; a slot is allocated only when one is free and only for a
-//   valid entry; an entry with slots is valid; the R scheduler emits only from a valid entry
-//   with slots and stays on a valid entry inside a burst; at most one ID starts by bypass, and
-//   its head slot is the return's; the release FIFO never overflows, and each RLAST taken on R
-//   releases a burst of an entry that has one.
+// Function: an ID has at most one read ordering table entry (lookups one-hot or zero); two
+//   claims in a cycle name different entries, an AR claim only when accepted by the table (and
+//   never of the offered atomic's ID, nor of a free entry while one with read data is offered),
+//   an atomic claim only on a free entry with its ID unused; a slot is allocated only when one
+//   is free and only for a valid entry; an entry with slots is valid; the R scheduler emits
+//   only from a valid entry with slots and stays on a valid entry inside a burst; at most one
+//   ID starts by bypass, and its head slot is the return's; the release FIFO never overflows,
+//   and each RLAST taken on R releases a burst of an entry that has one.
 // Latency, handshakes: checker only (inputs). Each condition is captured by a flop at the clock
 //   edge (the values before the edge's updates) and asserted on the flop.
 module gib_port_rob_chk #(
@@ -29,7 +30,13 @@ module gib_port_rob_chk #(
     input logic [                IDT-1:0]             at_match,
     input logic                                       ar_claim_fire,
     input logic                                       ar_claim_ok,
+    input logic [gib_port_pkg::ENT_W-1:0]             ar_claim_ent,
+    input logic [     gib_pkg::SID_W-1:0]             ar_claim_id,
     input logic                                       at_claim_fire,
+    input logic [gib_port_pkg::ENT_W-1:0]             at_claim_ent,
+    input logic [     gib_pkg::SID_W-1:0]             at_claim_id,
+    input logic                                       at_offer,
+    input logic                                       at_offer_rd,
     input logic                                       at_free,
     input logic                                       at_id_busy,
     // Slot allocation
@@ -55,6 +62,7 @@ module gib_port_rob_chk #(
   logic           match_bad_q;
   logic           claim2_bad_q;
   logic           arclaim_bad_q;
+  logic           arhold_bad_q;
   logic           atclaim_bad_q;
   logic           alloc_bad_q;
   logic [IDT-1:0] ne_bad_q;
@@ -69,6 +77,7 @@ module gib_port_rob_chk #(
       match_bad_q   <= 1'b0;
       claim2_bad_q  <= 1'b0;
       arclaim_bad_q <= 1'b0;
+      arhold_bad_q  <= 1'b0;
       atclaim_bad_q <= 1'b0;
       alloc_bad_q   <= 1'b0;
       ne_bad_q      <= '0;
@@ -79,8 +88,10 @@ module gib_port_rob_chk #(
       byp_bad_q     <= 1'b0;
     end else begin
       match_bad_q <= !$onehot0(ar_match) || !$onehot0(at_match);
-      claim2_bad_q <= ar_claim_fire && at_claim_fire;
+      claim2_bad_q <= ar_claim_fire && at_claim_fire && (ar_claim_ent == at_claim_ent);
       arclaim_bad_q <= ar_claim_fire && !ar_claim_ok;
+      arhold_bad_q <= ar_claim_fire && ((at_offer && (ar_claim_id == at_claim_id)) ||
+          (at_offer_rd && (ar_match == '0)));
       atclaim_bad_q <= at_claim_fire && (!at_free || at_id_busy);
       alloc_bad_q   <= alloc_fire && (!slot_avail || (32'(alloc_ent) >= IDT) ||
           !ent_valid[IDX_W'(alloc_ent)]);
@@ -97,12 +108,17 @@ module gib_port_rob_chk #(
   a_rd_match_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) !match_bad_q);
 
-  // No AR claim in the cycle of an atomic claim
+  // An AR claim and an atomic claim in one cycle never name the same entry
   a_rd_one_claim :
   assert property (@(posedge clk) disable iff (!rst_n) !claim2_bad_q);
 
   a_rd_ar_claim_ok :
   assert property (@(posedge clk) disable iff (!rst_n) !arclaim_bad_q);
+
+  // While an atomic is offered no AR of its ID is claimed, and while one with read data is
+  // offered no AR takes a free entry
+  a_rd_ar_atomic_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !arhold_bad_q);
 
   // An atomic takes a fresh entry: its ID has none, and one is free
   a_rd_at_claim_fresh :
@@ -148,7 +164,13 @@ bind gib_port_rob gib_port_rob_chk #(
     .at_match     (at_match),
     .ar_claim_fire(ar_claim_fire),
     .ar_claim_ok  (ar_claim_ok),
+    .ar_claim_ent (ar_claim_ent),
+    .ar_claim_id  (ar_claim_id),
     .at_claim_fire(at_claim_fire),
+    .at_claim_ent (at_claim_ent),
+    .at_claim_id  (at_claim_id),
+    .at_offer     (at_offer),
+    .at_offer_rd  (at_offer_rd),
     .at_free      (at_free),
     .at_id_busy   (at_id_busy),
     .alloc_fire   (alloc_fire),

@@ -267,6 +267,14 @@ port_random_long_FILES  := $(PORTTB_FILES)
 port_random_long_ARGS   := +test=random +seed=11 +n=1500
 port_random_long_CONFIG := datacenter_nvme
 
+# A seed whose traffic offers an atomic with read data on AW in the cycle an AR of another ID
+# joins its own ordering-table entry (two claims in one cycle, different entries).
+TESTS += port_random_long_s2
+port_random_long_s2_TOP    := tb_gib_port
+port_random_long_s2_FILES  := $(PORTTB_FILES)
+port_random_long_s2_ARGS   := +test=random +seed=2 +n=1500
+port_random_long_s2_CONFIG := datacenter_nvme
+
 TESTS += port_random_long_client
 port_random_long_client_TOP    := tb_gib_port
 port_random_long_client_FILES  := $(PORTTB_FILES)
