@@ -118,7 +118,10 @@ Ports are flat; per-slave-port signals are packed arrays indexed by port number,
 any AXI4 burst type, size and length is accepted, exclusive access through ``AxLOCK`` and
 AXI5 atomics through ``AWATOP``. ``s_arready``, ``s_awready`` and ``s_wready`` may depend
 combinationally on the same channel's inputs (``AxID`` is looked up in the per-ID
-ordering table in the cycle it is presented), as AXI permits.
+ordering table in the cycle it is presented), as AXI permits; ``s_arready`` also depends
+combinationally on the same port's ``s_awvalid``, ``s_awatop`` and ``s_awid`` (an AR is held
+while an atomic of its ID, or an atomic with read data when the AR needs a new ordering-table
+entry, is offered on AW).
 
 **AXI master port.** Every transaction is one line: a line-aligned INCR burst of
 ``64 / (MW/8)`` beats of the full width (main two beats, smallest eight). Up to 64 (main)
