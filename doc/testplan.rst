@@ -105,7 +105,7 @@ Unit tests
        response, local SLVERR completion, atomics and exclusive encoding, hold and busy,
        wake timing
      - see AXI features below
-     - passes: ``port_*`` (44 tests, both configurations)
+     - passes: ``port_*`` (45 tests, both configurations)
    * - ``tb_gib_req_xbar``, ``tb_gib_rsp_xbar``
      - bank select by hash, weighted shares, credits never exceeded, per-port-per-bank
        order, prefetch only with no port request and two credits, response routing,
