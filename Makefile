@@ -55,6 +55,7 @@ KNOWN_FAILING ?= dv/tests/known_failing.txt
 -include $(LINT_MK)
 -include $(TEST_MK)
 include syn/syn.mk
+include dv/formal/formal.mk
 
 VERILATOR_JOBS ?= 2
 # Output folders (a helper build may point them elsewhere, e.g. TEST_OUT=build/<name>/test)
