@@ -6,13 +6,13 @@
 //   response per 128 bits); a hit pushed into an empty buffer also loads half 0 into a bypass
 //   register, so half 0 leaves the cycle after D2 while the RAM is read for half 1. Hit write
 //   buffer: HIT_DEPTH write responses. Fill response buffer: a descriptor (targets, memory
-//   response) per fill pushed at T4, its merged line written at D2; T1 takes a fill only with
-//   an entry free, so the MSHR is released at T4 whatever the ports do. rd_ret_o alternates
-//   whole lines between the hit and fill buffers; the RAM output holds the line returned and
-//   the next one is read in the cycle the current half 1 is taken. The victim buffer's read
-//   goes first unless a half is offered and not taken (the displaced line is read again).
-//   wr_done_o alternates between the hit write buffer and the fill buffer's write targets.
-//   A fill target marked exclusive is answered EXOKAY when the memory answered OKAY.
+//   response) per fill pushed at T4 (head target decoded into registers), its merged line
+//   written at D2; T1 takes a fill only with an entry free. rd_ret_o alternates whole lines
+//   between the hit and fill buffers; the RAM output holds the line returned and the next
+//   line is read in the cycle the current half 1 is taken (read address precomputed for each
+//   outcome of the cycle's handshakes). The victim buffer's read goes first unless a half is
+//   offered and not taken. wr_done_o alternates between the hit write buffer and the fill
+//   buffer's write targets; an exclusive fill target is EXOKAY when the memory answered OKAY.
 // Latency: a read hit pushed in cycle j offers half 0 in j+1, half 1 in j+2 (empty buffer);
 //   a fill written in cycle j offers a read target in j+2; a granted victim read in cycle j
 //   has its line on vb_rd_data in j+1.
@@ -186,17 +186,45 @@ module gib_bank_rsp #(
   // ---------------------------------------------------------------------------------------
   // Fill response buffer: descriptors in flops, lines in the RAM, answered in order
   // ---------------------------------------------------------------------------------------
+  localparam int unsigned TgtSpan = 2 ** TGT_CNT_W;  // target indices k_q + 2 stays below
+
   logic      [ FR_DEPTH-1:0][TGT_CNT_W-1:0] fr_ntgt_q;
   mshr_tgt_t [ FR_DEPTH-1:0][ MAX_TGTS-1:0] fr_tgts_q;
   axi_resp_e [ FR_DEPTH-1:0]                fr_resp_q;
+  mshr_tgt_t [ FR_DEPTH-1:0][  TgtSpan-1:0] fr_tgt;  // targets, zero past MAX_TGTS
   logic      [      FPtrW:0]                fdp_q;  // descriptor write pointer
   logic      [      FPtrW:0]                flp_q;  // line write pointer (lags to D2)
-  logic      [      FPtrW:0]                frp_q;  // head pointer
+  logic      [      FPtrW:0]                frp_q;  // head pointer (descriptor decode)
+  logic      [      FPtrW:0]                frp_s_q;  // copy of frp_q (read schedule)
   logic      [TGT_CNT_W-1:0]                k_q;  // target being answered
+  logic      [TGT_CNT_W-1:0]                k_adv;  // the target after it
+  logic      [TGT_CNT_W-1:0]                k_adv2;
   logic      [    FPtrW-1:0]                f_head;
   logic      [    FPtrW-1:0]                f_next;
-  mshr_tgt_t                                ftgt;
-  axi_resp_e                                f_resp;
+  logic      [    FPtrW-1:0]                f_next2;
+  logic      [    FPtrW-1:0]                s_head;  // f_head and f_next from the copy
+  logic      [    FPtrW-1:0]                s_next;
+  // Head decode registers
+  mshr_tgt_t                                ftgt_q;  // target k_q of the head fill
+  logic                                     f_last_q;  // k_q is the head fill's last target
+  axi_resp_e                                f_resp_q;  // the head fill's memory response
+  logic                                     fa_wr_q;  // its target k_q + 1 is a write
+  logic                                     fp_wr_q;  // target 0 of the next fill is a write
+  // Head decode candidates: no answer in this cycle (stay), the head target answered and
+  // not its fill's last (adv), the head fill's last target answered (pop)
+  mshr_tgt_t                                c_stay;
+  mshr_tgt_t                                c_adv;
+  mshr_tgt_t                                c_pop;
+  logic                                     l_stay;
+  logic                                     l_adv;
+  logic                                     l_pop;
+  axi_resp_e                                r_stay;
+  axi_resp_e                                r_pop;
+  logic                                     wa_stay;
+  logic                                     wa_adv;
+  logic                                     wa_pop;
+  logic                                     wp_stay;
+  logic                                     wp_pop;
   axi_resp_e                                f_rd_resp;
   logic                                     f_head_ok;  // head line written
   logic                                     f_next_ok;  // the line after the head written
@@ -205,19 +233,19 @@ module gib_bank_rsp #(
   logic                                     f_wr_valid;
   logic                                     f_rd_done;  // read target: half 1 taken
   logic                                     f_wr_done;
-  logic                                     f_last;
+  logic                                     f_adv;  // the head target is answered
   logic                                     f_pop;
   logic      [      FPtrW:0]                f_used;
 
   assign f_head    = frp_q[FPtrW-1:0];
   assign f_next    = f_head + FPtrW'(1'b1);
-  assign ftgt      = fr_tgts_q[f_head][k_q];
-  assign f_resp    = fr_resp_q[f_head];
-  // An exclusive target (exclusive read, armed exclusive write) is answered EXOKAY unless the
-  // memory answered an error
-  assign f_rd_resp = (f_resp == RESP_OKAY && ftgt.excl) ? RESP_EXOKAY : f_resp;
-  assign f_head_ok = (frp_q != flp_q);
-  assign f_next_ok = ((frp_q + (FPtrW + 1)'(1'b1)) != flp_q);
+  assign f_next2   = f_next + FPtrW'(1'b1);
+  assign s_head    = frp_s_q[FPtrW-1:0];
+  assign s_next    = s_head + FPtrW'(1'b1);
+  assign k_adv     = k_q + TGT_CNT_W'(1'b1);
+  assign k_adv2    = k_q + TGT_CNT_W'(2'd2);
+  assign f_head_ok = (frp_s_q != flp_q);
+  assign f_next_ok = ((frp_s_q + (FPtrW + 1)'(1'b1)) != flp_q);
   assign f_used    = fdp_q - frp_q;
   assign fr_free   = FCntW'(FR_DEPTH) - f_used;
 
@@ -229,25 +257,86 @@ module gib_bank_rsp #(
     end
   end
 
-  assign f_rd_avail = f_head_ok && !ftgt.wr;
-  assign f_wr_valid = f_head_ok && ftgt.wr;
-  assign f_last     = (k_q + TGT_CNT_W'(1'b1)) == fr_ntgt_q[f_head];
-  assign f_pop      = (f_rd_done || f_wr_done) && f_last;
+  always_comb begin
+    fr_tgt = '0;
+    for (int unsigned e = 0; e < FR_DEPTH; e++) begin
+      for (int unsigned k = 0; k < MAX_TGTS; k++) fr_tgt[e][k] = fr_tgts_q[e][k];
+    end
+  end
+
+  // Timing: the head decode is registered, loaded every cycle from the descriptors at the
+  // head pointers of the next cycle. Its candidates depend on registers only, so the head
+  // pointer's fan-out into the descriptors stays off the read schedule below, and the
+  // answer of this cycle only selects among them. A descriptor is written at fdp_q, never at
+  // an entry between frp_q and flp_q (fr_free reserves its entry), so the decode equals the
+  // descriptors' whenever f_head_ok (fa_wr_q: whenever target k_q + 1 exists; fp_wr_q:
+  // whenever f_next_ok too).
+  assign c_stay  = fr_tgt[f_head][k_q];
+  assign c_adv   = fr_tgt[f_head][k_adv];
+  assign c_pop   = fr_tgt[f_next][0];
+  assign l_stay  = k_adv == fr_ntgt_q[f_head];
+  assign l_adv   = k_adv2 == fr_ntgt_q[f_head];
+  assign l_pop   = fr_ntgt_q[f_next] == TGT_CNT_W'(1'b1);
+  assign r_stay  = fr_resp_q[f_head];
+  assign r_pop   = fr_resp_q[f_next];
+  assign wa_stay = fr_tgt[f_head][k_adv].wr;
+  assign wa_adv  = fr_tgt[f_head][k_adv2].wr;
+  assign wa_pop  = fr_tgt[f_next][1].wr;
+  assign wp_stay = fr_tgt[f_next][0].wr;
+  assign wp_pop  = fr_tgt[f_next2][0].wr;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fdp_q <= '0;
-      flp_q <= '0;
-      frp_q <= '0;
-      k_q   <= '0;
+      ftgt_q   <= '0;
+      f_last_q <= 1'b0;
+      f_resp_q <= RESP_OKAY;
+      fa_wr_q  <= 1'b0;
+      fp_wr_q  <= 1'b0;
+    end else if (f_pop) begin
+      ftgt_q   <= c_pop;
+      f_last_q <= l_pop;
+      f_resp_q <= r_pop;
+      fa_wr_q  <= wa_pop;
+      fp_wr_q  <= wp_pop;
+    end else if (f_adv) begin
+      ftgt_q   <= c_adv;
+      f_last_q <= l_adv;
+      f_resp_q <= r_stay;
+      fa_wr_q  <= wa_adv;
+      fp_wr_q  <= wp_stay;
+    end else begin
+      ftgt_q   <= c_stay;
+      f_last_q <= l_stay;
+      f_resp_q <= r_stay;
+      fa_wr_q  <= wa_stay;
+      fp_wr_q  <= wp_stay;
+    end
+  end
+
+  // An exclusive target (exclusive read, armed exclusive write) is answered EXOKAY unless the
+  // memory answered an error
+  assign f_rd_resp  = (f_resp_q == RESP_OKAY && ftgt_q.excl) ? RESP_EXOKAY : f_resp_q;
+  assign f_rd_avail = f_head_ok && !ftgt_q.wr;
+  assign f_wr_valid = f_head_ok && ftgt_q.wr;
+  assign f_adv      = f_rd_done || f_wr_done;
+  assign f_pop      = f_adv && f_last_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fdp_q   <= '0;
+      flp_q   <= '0;
+      frp_q   <= '0;
+      frp_s_q <= '0;
+      k_q     <= '0;
     end else begin
       if (fd_push) fdp_q <= fdp_q + (FPtrW + 1)'(1'b1);
       if (fl_wr) flp_q <= flp_q + (FPtrW + 1)'(1'b1);
       if (f_pop) begin
-        frp_q <= frp_q + (FPtrW + 1)'(1'b1);
-        k_q   <= '0;
-      end else if (f_rd_done || f_wr_done) begin
-        k_q <= k_q + TGT_CNT_W'(1'b1);
+        frp_q   <= frp_q + (FPtrW + 1)'(1'b1);
+        frp_s_q <= frp_s_q + (FPtrW + 1)'(1'b1);
+        k_q     <= '0;
+      end else if (f_adv) begin
+        k_q <= k_adv;
       end
     end
   end
@@ -280,9 +369,26 @@ module gib_bank_rsp #(
     end
   end
 
-  assign h_loaded = hq_valid && (out_kind_q == OUT_HIT) && (out_addr_q == AddrW'(hrp_q));
-  assign f_loaded = f_head_ok && (out_kind_q == OUT_FILL) &&
-      (out_addr_q == AddrW'(FrBase + 32'(f_head)));
+  // The four lines that the read schedule may ask for, and whether the RAM output holds each
+  logic [AddrW-1:0] a_h0;  // hit head
+  logic [AddrW-1:0] a_h1;  // the hit entry after the head
+  logic [AddrW-1:0] a_f0;  // fill head
+  logic [AddrW-1:0] a_f1;  // the fill entry after the head
+  logic             e_h0;
+  logic             e_h1;
+  logic             e_f0;
+  logic             e_f1;
+
+  assign a_h0     = AddrW'(hrp_q);
+  assign a_h1     = AddrW'(hrp_q + HPtrW'(1'b1));
+  assign a_f0     = AddrW'(FrBase + 32'(s_head));
+  assign a_f1     = AddrW'(FrBase + 32'(s_next));
+  assign e_h0     = (out_kind_q == OUT_HIT) && (out_addr_q == a_h0);
+  assign e_h1     = (out_kind_q == OUT_HIT) && (out_addr_q == a_h1);
+  assign e_f0     = (out_kind_q == OUT_FILL) && (out_addr_q == a_f0);
+  assign e_f1     = (out_kind_q == OUT_FILL) && (out_addr_q == a_f1);
+  assign h_loaded = hq_valid && e_h0;
+  assign f_loaded = f_head_ok && e_f0;
 
   // ---------------------------------------------------------------------------------------
   // Read return: whole lines, alternating between hit buffer and fill buffer
@@ -314,8 +420,8 @@ module gib_bank_rsp #(
     rd_ret_o.flit      = '0;
     rd_ret_o.flit.half = rd_busy_q;
     if (rd_src) begin
-      rd_ret_o.flit.port = ftgt.port;
-      rd_ret_o.flit.rslot = ftgt.slot;
+      rd_ret_o.flit.port = ftgt_q.port;
+      rd_ret_o.flit.rslot = ftgt_q.slot;
       rd_ret_o.flit.resp[0] = f_rd_resp;
       rd_ret_o.flit.resp[1] = f_rd_resp;
       rd_ret_o.flit.data = rd_busy_q ? ram_rdata[HALF_BITS+:HALF_BITS] : ram_rdata[HALF_BITS-1:0];
@@ -356,51 +462,99 @@ module gib_bank_rsp #(
   // Read scheduling: the line rd_ret_o returns in the next cycle, read now unless the RAM
   // output already holds it; the victim buffer's read goes first
   // ---------------------------------------------------------------------------------------
-  logic                 n_lock;  // the next cycle continues this cycle's line
-  logic                 n_pri;
-  logic                 n_h_avail;
-  logic [    HPtrW-1:0] n_h_idx;
-  logic                 n_f_avail;
-  logic [    FPtrW-1:0] n_f_idx;
-  logic                 want;
-  logic                 want_fill;
-  logic [    AddrW-1:0] want_addr;
-  logic                 n_f_wr;
-  logic [TGT_CNT_W-1:0] n_k;
+  // Timing: the choice depends on this cycle's answers (rd_ret_o taken, a fill write target
+  // answered on wr_done_o), which arrive late through the response crossbar's arbitration.
+  // The choice is therefore worked out from registered terms for each of the four outcomes
+  // (rd_plan), and the outcomes only select one of the four plans, its read address among
+  // four precomputed ones and whether the RAM output already holds that line.
+  typedef struct packed {
+    logic busy;         // rd_busy_q
+    logic valid;        // rd_ret_o.valid
+    logic src;          // rd_src
+    logic pri;          // rd_pri_q
+    logic h_avail;      // a hit line is waiting
+    logic h_more;       // a second hit line is waiting
+    logic f_avail;      // the fill head target is a read with its line written
+    logic f_last;       // the fill head target is its fill's last
+    logic f_adv_avail;  // the head fill's next target is a read
+    logic f_pop_avail;  // the next fill's first target is a read with its line written
+  } rd_terms_t;
 
-  assign n_lock = (rd_busy_q && !rd_take) || (!rd_busy_q && rd_ret_o.valid);
-  assign n_pri  = (rd_take && rd_busy_q) ? !rd_src : rd_pri_q;
+  typedef struct packed {
+    logic want;  // a line is returned in the next cycle
+    logic fill;  // from the fill response buffer (else the hit read buffer)
+    logic next;  // the entry after the head (else the head)
+  } rd_plan_t;
 
-  always_comb begin
+  function automatic rd_plan_t rd_plan(input rd_terms_t t, input logic take, input logic wdone);
+    rd_plan_t p;
+    logic     lock;  // the next cycle continues this cycle's line
+    logic     pri;
+    logic     h_pop;
+    logic     h_avail;
+    logic     f_ans;
+    logic     f_done;
+    logic     f_avail;
+    lock    = (t.busy && !take) || (!t.busy && t.valid);
+    pri     = (take && t.busy) ? !t.src : t.pri;
     // Hit head after this cycle's pop
-    n_h_idx   = hq_pop ? hrp_q + HPtrW'(1'b1) : hrp_q;
-    n_h_avail = hq_pop ? (hr_count > 1) : hq_valid;
+    h_pop   = take && t.busy && !t.src;
+    h_avail = h_pop ? t.h_more : t.h_avail;
     // Fill head and target after this cycle's answer
-    n_f_idx   = f_pop ? f_next : f_head;
-    n_k       = f_pop ? '0 : ((f_rd_done || f_wr_done) ? k_q + TGT_CNT_W'(1'b1) : k_q);
-    n_f_wr    = fr_tgts_q[n_f_idx][n_k].wr;
-    n_f_avail = (f_pop ? f_next_ok : f_head_ok) && !n_f_wr;
-  end
+    f_ans   = (take && t.busy && t.src) || wdone;
+    f_done  = f_ans && t.f_last;
+    f_avail = f_ans ? (t.f_last ? t.f_pop_avail : t.f_adv_avail) : t.f_avail;
+    p       = '0;
+    if (lock) begin
+      p.want = 1'b1;
+      p.fill = t.src;
+    end else if (h_avail && f_avail) begin
+      p.want = 1'b1;
+      p.fill = pri;
+      p.next = pri ? f_done : h_pop;
+    end else if (h_avail || f_avail) begin
+      p.want = 1'b1;
+      p.fill = f_avail;
+      p.next = f_avail ? f_done : h_pop;
+    end else begin
+      p.next = h_pop;
+    end
+    return p;
+  endfunction
+
+  rd_terms_t rt;
+  rd_plan_t [3:0] plans;  // by {rd_take, f_wr_done}
+  logic [3:0] plan_re;  // the plan's line must be read (the output does not hold it)
+  logic [3:0] plan_fill;
+  logic [3:0][AddrW-1:0] plan_addr;
+  logic [1:0] plan_sel;
+
+  assign rt.busy        = rd_busy_q;
+  assign rt.valid       = rd_ret_o.valid;
+  assign rt.src         = rd_src;
+  assign rt.pri         = rd_pri_q;
+  assign rt.h_avail     = hq_valid;
+  assign rt.h_more      = hr_count > 1;
+  assign rt.f_avail     = f_rd_avail;
+  assign rt.f_last      = f_last_q;
+  assign rt.f_adv_avail = f_head_ok && !fa_wr_q;
+  assign rt.f_pop_avail = f_next_ok && !fp_wr_q;
 
   always_comb begin
-    want      = 1'b0;
-    want_fill = 1'b0;
-    if (n_lock) begin
-      want      = 1'b1;
-      want_fill = rd_src;
-    end else if (n_h_avail && n_f_avail) begin
-      want      = 1'b1;
-      want_fill = n_pri;
-    end else if (n_h_avail || n_f_avail) begin
-      want      = 1'b1;
-      want_fill = n_f_avail;
-    end
-    if (n_lock) begin
-      want_addr = want_fill ? AddrW'(FrBase + 32'(f_head)) : AddrW'(hrp_q);
-    end else begin
-      want_addr = want_fill ? AddrW'(FrBase + 32'(n_f_idx)) : AddrW'(n_h_idx);
+    for (int unsigned i = 0; i < 4; i++) begin
+      plans[i]     = rd_plan(rt, i[1], i[0]);
+      plan_fill[i] = plans[i].fill;
+      if (plans[i].fill) begin
+        plan_addr[i] = plans[i].next ? a_f1 : a_f0;
+        plan_re[i]   = plans[i].want && !(plans[i].next ? e_f1 : e_f0);
+      end else begin
+        plan_addr[i] = plans[i].next ? a_h1 : a_h0;
+        plan_re[i]   = plans[i].want && !(plans[i].next ? e_h1 : e_h0);
+      end
     end
   end
+
+  assign plan_sel  = {rd_take, f_wr_done};
 
   // The victim buffer reads unless a line is offered on rd_ret_o and not taken (its data must
   // stay at the RAM output)
@@ -408,12 +562,11 @@ module gib_bank_rsp #(
 
   always_comb begin
     ram_re    = 1'b0;
-    ram_raddr = want_addr;
+    ram_raddr = plan_addr[plan_sel];
     if (vb_rd_gnt) begin
       ram_re    = 1'b1;
       ram_raddr = AddrW'(VbBase + 32'(vb_rd_idx));
-    end else if (want && !(out_kind_q == (want_fill ? OUT_FILL : OUT_HIT) &&
-                           out_addr_q == want_addr)) begin
+    end else if (plan_re[plan_sel]) begin
       ram_re = 1'b1;
     end
   end
@@ -422,7 +575,7 @@ module gib_bank_rsp #(
     if (!rst_n) begin
       out_kind_q <= OUT_NONE;
     end else if (ram_re) begin
-      out_kind_q <= vb_rd_gnt ? OUT_VICT : (want_fill ? OUT_FILL : OUT_HIT);
+      out_kind_q <= vb_rd_gnt ? OUT_VICT : (plan_fill[plan_sel] ? OUT_FILL : OUT_HIT);
     end else if (ram_we && ram_waddr == out_addr_q) begin
       // The entry at the output was written again (a new line in a reused entry): the
       // output no longer holds it
@@ -471,10 +624,10 @@ module gib_bank_rsp #(
 
   always_comb begin
     if (wr_src) begin
-      wr_done_o.flit.port = ftgt.port;
-      wr_done_o.flit.wslot = WSLOT_W'(ftgt.slot);
-      wr_done_o.flit.resp  = (f_resp != RESP_OKAY) ? RESP_SLVERR :
-          ftgt.excl ? RESP_EXOKAY : RESP_OKAY;
+      wr_done_o.flit.port = ftgt_q.port;
+      wr_done_o.flit.wslot = WSLOT_W'(ftgt_q.slot);
+      wr_done_o.flit.resp  = (f_resp_q != RESP_OKAY) ? RESP_SLVERR :
+          ftgt_q.excl ? RESP_EXOKAY : RESP_OKAY;
     end else begin
       wr_done_o.flit = wq_out;
     end

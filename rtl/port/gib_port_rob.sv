@@ -204,36 +204,54 @@ module gib_port_rob #(
   // ---------------------------------------------------------------------------------------
   // R scheduler
   // ---------------------------------------------------------------------------------------
-  logic       [       IDT-1:0] ent_rdy;
-  logic       [       IDT-1:0] ent_byp;
-  logic       [       IDT-1:0] arb_grant;
-  logic       [     IDX_W-1:0] arb_idx;
-  logic                        arb_valid;
-  logic                        arb_advance;
-  logic                        byp_any;
-  logic       [     IDX_W-1:0] byp_idx;
-  logic       [       IDT-1:0] byp_oh;
-  logic                        use_byp;
-  logic       [     IDX_W-1:0] reg_ent;
-  logic       [    SLOT_W-1:0] reg_slot;
-  slot_meta_t                  reg_meta;
-  logic       [LINE_OFF_W-1:0] reg_off;
-  logic       [     IDX_W-1:0] sel_ent;
-  logic       [    SLOT_W-1:0] sel_slot;
-  slot_meta_t                  sel_meta;
-  logic       [LINE_OFF_W-1:0] beat_off;
-  logic       [           7:0] beat_left;
-  logic                        beat_half;
-  logic                        ret_hit;
-  logic                        data_ok;
-  logic                        emit;
-  logic                        last_in_slot;
-  logic                        beat_last;
-  logic       [        DW-1:0] beat_byp_data;
-  logic       [AXI_RESP_W-1:0] beat_resp;
-  logic       [      LH_W-1:0] beat_lane;
-  logic                        beat_from_ram;
-  logic                        out_room;
+  logic       [       IDT-1:0]             ent_rdy;
+  logic       [       IDT-1:0]             ent_byp;
+  logic       [       IDT-1:0]             arb_grant;
+  logic       [     IDX_W-1:0]             arb_idx;
+  logic                                    arb_valid;
+  logic                                    arb_advance;
+  logic                                    byp_any;
+  logic       [     IDX_W-1:0]             byp_idx;
+  logic       [       IDT-1:0]             byp_oh;
+  logic                                    use_byp;
+  logic       [     IDX_W-1:0]             reg_ent;
+  logic       [    SLOT_W-1:0]             reg_slot;
+  slot_meta_t                              reg_meta;
+  logic       [LINE_OFF_W-1:0]             reg_off;
+  logic       [     IDX_W-1:0]             sel_ent;
+  logic       [    SLOT_W-1:0]             sel_slot;
+  slot_meta_t                              sel_meta;
+  logic       [LINE_OFF_W-1:0]             beat_off;
+  logic       [           7:0]             beat_left;
+  logic                                    beat_half;
+  logic                                    ret_hit;
+  logic                                    data_ok;
+  logic                                    emit;
+  logic                                    last_in_slot;
+  logic                                    beat_last;
+  logic       [        DW-1:0]             beat_byp_data;
+  logic       [AXI_RESP_W-1:0]             beat_resp;
+  logic       [      LH_W-1:0]             beat_lane;
+  logic                                    beat_from_ram;
+  logic                                    out_room;
+
+  // Head pointers and slot descriptors have no reset: they hold a value only while their ID's
+  // chain is not empty and while their slot is allocated. The scheduler reads them through
+  // ent_head (slot 0 for an empty chain) and slot_meta (zero for a free slot), so every
+  // select below is defined from reset on, also in a netlist started from unknown values,
+  // where an unknown select would otherwise reach s_rvalid past the gating by ent_ne_q. The
+  // RTL never acts on a value that this masks.
+  logic       [       IDT-1:0][SLOT_W-1:0] ent_head;
+  slot_meta_t [        RS-1:0]             slot_meta;
+
+  always_comb begin
+    for (int unsigned e = 0; e < IDT; e++) begin
+      ent_head[e] = ent_ne_q[e] ? ent_head_q[e] : '0;
+    end
+    for (int unsigned s = 0; s < RS; s++) begin
+      slot_meta[s] = slot_busy_q[s] ? slot_meta_q[s] : '0;
+    end
+  end
 
   // An ID is ready to start a burst when its head slot holds the half of its first beat
   // (ent_rdy, from registers only), or when that half arrives in this cycle (ent_byp). Timing:
@@ -246,8 +264,8 @@ module gib_port_rob #(
       logic [SLOT_W-1:0] hs;
       logic              fh;
       logic              can;
-      hs         = ent_head_q[e];
-      fh         = slot_meta_q[hs].start_off[LINE_OFF_W-1];
+      hs         = ent_head[e];
+      fh         = slot_meta[hs].start_off[LINE_OFF_W-1];
       can        = !lock_q && ent_valid_q[e] && ent_ne_q[e];
       ent_rdy[e] = can && slot_fill_q[hs][fh];
       ent_byp[e] = can && ret_valid && (ret_slot == hs) && (ret_half == fh);
@@ -279,8 +297,8 @@ module gib_port_rob #(
   // read from the slot RAM in this cycle whatever the return does, so the RAM address has no
   // path from rd_ret_i. A bypass beat never needs the RAM: its half is the arriving one.
   assign reg_ent = lock_q ? lock_ent_q : arb_idx;
-  assign reg_slot = ent_head_q[reg_ent];
-  assign reg_meta = slot_meta_q[reg_slot];
+  assign reg_slot = ent_head[reg_ent];
+  assign reg_meta = slot_meta[reg_slot];
   assign reg_off = mid_q ? off_q : reg_meta.start_off;
 
   assign use_byp = !lock_q && !arb_valid && byp_any;
@@ -288,7 +306,7 @@ module gib_port_rob #(
   // The bypassed ID's head slot is the return's slot: taken from the flit, not through the
   // ID's head pointer, to keep the return-to-R path short.
   assign sel_slot = use_byp ? ret_slot : reg_slot;
-  assign sel_meta = use_byp ? slot_meta_q[ret_slot] : reg_meta;
+  assign sel_meta = use_byp ? slot_meta[ret_slot] : reg_meta;
   assign beat_off = mid_q ? off_q : sel_meta.start_off;
   assign beat_left = mid_q ? left_q : sel_meta.nbeats_m1;
   assign beat_half = beat_off[LINE_OFF_W-1];
