@@ -76,6 +76,21 @@ flit: the port has already checked ``AWLEN``, ``AWSIZE`` and ``AWBURST`` against
 lock and without write (``ACT_RESP``): SLVERR on B and, when ``atop[5:4]`` is not ``01``, on
 every response of the read return, with data zero. The monitor is not changed.
 
+**Decision (reserved AWATOP of type 11).** An atomic returns read data exactly when
+``AWATOP[5]`` is 1: AtomicLoad (``10eooo``), AtomicSwap (``110000``), AtomicCompare
+(``110001``) and every reserved encoding of type ``11`` (``AWATOP[5:4]`` = ``11`` with
+``AWATOP[3:0]`` other than ``0000`` and ``0001``). Type ``11`` is the type of AtomicSwap and
+AtomicCompare, both of which return data on R (AMBA AXI Protocol Specification, section
+A7.4, Atomic transactions), so a manager that issued it waits for R beats as well as for B;
+a reply on B alone would leave that manager waiting, and its ID in use, for ever. A reserved
+encoding is illegal (`Legal forms`_): the port answers it itself, without a flit and
+without any write (its W beats are taken and discarded), with SLVERR on B and on every R
+beat, data zero. It gets ``AWLEN`` + 1 R beats of the bus width, as an AtomicSwap would
+(only AtomicCompare returns half its outbound data); the port chapter gives this count for
+every illegal atomic with read data (:doc:`port`, AW stage). At the bank the same rule holds
+for an illegal flit, which a correct port never sends: its read return is sent when
+``atop[5]`` is 1.
+
 **Decision (non-cacheable AWCACHE).** The memory type is legal whatever ``AWCACHE`` says:
 the line request does not carry ``AWCACHE`` (only reads carry ``read_alloc``), every port
 reaches memory only through this cache, and an atomic is executed in the cache with
@@ -111,6 +126,9 @@ the same byte order; bytes outside ``T`` never change.
    * - AtomicCompare ``110001``
      - ``P[T XOR I]`` if ``L[T]`` = ``P[T]`` byte for byte, else ``L[T]`` unchanged
      - R: ``L``; B
+   * - reserved ``11xxxx`` (not ``110000``, ``110001``)
+     - not performed (illegal): no byte written
+     - R: ``AWLEN`` + 1 beats, SLVERR, data zero; B SLVERR (answered by the port)
 
 ``F`` by ``ooo`` = ``atop[2:0]``: ADD ``(old + op) mod 2^(8I)``; CLR ``old AND NOT op``; EOR
 ``old XOR op``; SET ``old OR op``; SMAX, SMIN: the larger, smaller of the two as two's
@@ -129,7 +147,17 @@ The read return of AtomicLoad, AtomicSwap and AtomicCompare is the whole origina
 on R in its byte lanes by address. AtomicStore has no read return. Every atomic gets one
 write done, OKAY (also when a compare does not match: the AXI specification gives the
 outcome of the compare only through the returned data). A performed atomic always writes
-the line back, a failed compare too (with unchanged bytes), and its T4 sets the dirty bit.
+the line back into the data array; AtomicStore, AtomicLoad and AtomicSwap set the dirty bit at
+their T4, an AtomicCompare only when its compare matches (`Pipeline and timing`_, dirty step).
+
+**Decision (failed AtomicCompare).** A failed AtomicCompare changes no byte of the line and
+does not make it dirty: the line's memory image is unchanged, so a clean line stays clean and
+is never written back for it (AMBA AXI Protocol Specification, section A7.4, Atomic
+transactions: the location is updated only when the compare value matches). Its A3 write still
+rewrites the same bytes, re-encoded, into the data array, as a scrub does: a correctable word
+found by its read is repaired (:doc:`errors`, correctable data error: line rewritten). The
+outcome is known only at A2, after the atomic's own T4, so an AtomicCompare's T4 leaves the
+dirty bit as it is and a dirty step in its write slot sets it when the compare matched.
 
 Worked examples
 ~~~~~~~~~~~~~~~
@@ -333,10 +361,47 @@ the RAM write follows in the next cycle, in which no T4 reads the data RAMs (the
 so a pass that finds the line unlocked at T3 reads it at T4 after the write. The lock is
 released early when the atomic turns into a replay at T4 or is not performed at D2.
 
+**Decision (waiting for a lock).** A demand lookup whose line is locked at T3 replays with
+``WAIT_LOCK`` and the identifier of the lock it met, ``lk_hit_id``, also when it meets a
+same-set hazard or a refetch's set lock in the same pass (the atomic's own same-set hazard,
+T4 to D2, ends before its lock, and whatever the re-entry meets it checks again); only a
+lookup of an unlocked line retries at once on those. The identifier is {0, lock entry} for a
+lock entry, {1, fetch table entry} for a line fetched for an atomic that has not executed
+yet (a line that is in both names the lock entry, which is released later). The replay entry
+becomes ready when that lock is released (``lock_rel_id``, in the cycle of its write at T4
+or one cycle before, since T3 saw the lock held one cycle before the write) or when the lock
+is not held (``lock_held_id``); it does not re-enter T1 before. A lock entry is released at
+most six cycles after it was set, a fetch table entry when its atomic's write data buffer
+entry is freed (D2 of the atomic's final pass), so no wait is unbounded and none depends on
+the waiting request. The replay queue holds one wait identifier per entry (no search): the
+release pulses are a vector by identifier, and each entry compares its own identifier.
+Per-line order is unchanged: a later request to the line joins behind the waiting entry
+(``WAIT_ENTRY``) at its T4 and leaves the queue after it. A maintenance step by line still
+retries at once (it is held by the step unit, not by the replay queue). No atomic finds the
+lock entries taken at T3: T1 admits an atomic only when it will find one (Decision (atomic
+admission at T1) below).
+
+**Decision (atomic admission at T1).** ``lk_free`` (a lock entry free and no lock set in the
+two previous cycles) is known at T1, two cycles ahead: a lock can be set in those two cycles
+only by an atomic now in T2 or T3, and a held entry frees at a fixed stage (the end of its
+A3, or earlier when its atomic replays at T4 or is not performed at D2). So T1 takes an
+atomic (a replay, a refetch or a new request) only when no atomic lookup is in T2 or T3 and
+``lk_free_t1`` is high: a lock entry is free, or its atomic is in A2 or A3 (free from the
+cycle after next). Otherwise the atomic waits where it is for this cycle: the replay queue
+offers nothing when its oldest ready entry is an atomic (``atomic_ok`` low; it keeps its
+place by age), a refetched atomic stays in the scrub queue, a new atomic at the head of the
+input queue stays there (and T1 takes no prefetch behind it); T1 takes the next source by
+priority. A replayed atomic, ahead of new requests, takes the first slot that admits an
+atomic, so a younger atomic cannot take the entry before it. An atomic therefore never
+replays for lack of a lock entry (``gib_tag_hazard`` keeps the retry as a guard; the bound
+checker ``gib_atomic_wait_chk`` fails if it is ever taken), and no atomic waits while younger
+ones take the lock in its place. The rule looks only at the T2 and T3 registers and at unit
+flops: no T3 decision feeds T1.
+
 **Decision (lock entries).** ``gib_atomic_lock`` has ``LOCK_ENTRIES`` entries per bank
 (parameter of ``gib_atomic_unit``, default 2, range 1 to 4); no line is ever locked twice.
-One entry is held for six cycles (T4 to A3), so one entry alone allows one atomic every seven
-cycles, which is below the throughput floor; two entries allow two every eight cycles
+One entry is held for six cycles (T4 to A3), so one entry alone allows one atomic every
+seven cycles, which is below the throughput floor; two entries allow one every four cycles
 (Throughput below).
 
 **Atomic on a miss.** The atomic allocates an MSHR like a write miss (write-allocate,
@@ -402,7 +467,8 @@ step is at a fixed offset.
    * - *c* + 4
      - A1
      - Lane select, byte order, low 32 bits of the add or subtract (carries registered).
-       The unit holds T1 idle in this cycle (the write slot).
+       The unit holds T1 in this cycle (the write slot): T1 takes nothing, or, for an
+       AtomicCompare, its dirty step (``dw_valid``, ``dw_line``: a tag read of the set).
    * - *c* + 5
      - A2
      - High 32 bits, comparison and selection, byte order back; compare and swap on the
@@ -411,15 +477,34 @@ step is at a fixed offset.
      - A3
      - New line valid from the ALU line register; the bank passes it to the data array's write
        staging (whole line, re-encoded); the D2 slot is empty (the bubble of *c* + 1). Lock
-       released at the end of the cycle.
+       released at the end of the cycle. The dirty step is in T3: ``dw_dirty`` (the compare
+       matched) gives it the action ``ACT_AT_DIRTY`` with ``blk`` and ``sset``, else it is
+       dropped.
    * - *c* + 7
      - W
-     - Data RAM write (the data array's D3 register); T4 is empty (T1 idle in *c* + 4).
+     - Data RAM write (the data array's D3 register); T4 holds no data RAM read (T1 idle in
+       *c* + 4, or the dirty step, which reads and writes tags only). The dirty step's T4
+       sets the dirty bit of the line's way (and counts the line dirty if it was clean);
+       T1 is idle in this cycle when it does (tag write bubble).
 
 **Decision (write done at D2).** The read return and the write done of an atomic are pushed
 at its D2 (*c* + 3), from the bank's hit response buffers whose room T3 reserved, before
 the RAM write at *c* + 7. No observer can tell: from *c* to *c* + 6 every lookup of the
 line replays, and none reads the data RAM before *c* + 8.
+
+**Decision (dirty step of an AtomicCompare).** The dirty step is a T1 pass of source
+``SRC_ATDIRTY`` that the unit offers in the compare's write slot (*c* + 4) with the atomic's
+line; T1 takes it whenever offered (the slot is otherwise idle, and T4 is empty in that cycle
+since T1 was idle in *c* + 1), it needs no replay entry and never replays. It reads the set's
+tags at T1 and, at T3 (*c* + 6, A3), finds the line in its way (the line is locked and kept
+out of victim selection until then) and reads ``dw_dirty``. Matched: at T4 (*c* + 7) it
+writes the way's entry with the dirty bit set (tag, prefetched bit and latency kept); its tag
+write takes the other ways of the set as written by the passes since its T1 read (the two
+forwarding registers of the tag pipeline, as for a fill), and it carries ``blk`` and ``sset``
+through D2, so every younger pass to the set that read the tags before the write replays.
+Between the end of the lock (*c* + 6) and the tag write no lookup of the set can use the
+line: a T3 in *c* + 7 to *c* + 9 sees the step's ``sset``, and none is in T3 in *c* + 6 (the
+step itself). Failed: the step is dropped at T3 and writes nothing.
 
 **Decision (atomics three cycles apart).** ``lk_free`` is low in the two cycles after a lock
 was set, so two atomics reach T3 at least three cycles apart. The ALU then holds one
@@ -427,15 +512,92 @@ atomic's line in a single 512-bit register from its D2 to its A3: captured at D2
 and A2, overwritten with the new line at the end of A2 and read by the data array staging at
 A3 (no second copy of the line).
 
-**Throughput.** An atomic whose T1 is in cycle *t* uses the T1 slots *t* (its pass), *t* + 3
-(the tag write bubble) and *t* + 6 (the write slot), one lock entry from *t* + 3 to *t* + 8,
-and atomics reach T3 at least three cycles apart. With ``LOCK_ENTRIES`` = 2, back-to-back
-atomics to different lines of one bank can run at two every eight cycles (T1 in *t* and
-*t* + 4: slots *t*, *t* + 2, *t* + 3, *t* + 4, *t* + 6, *t* + 7 of every eight), one per four
-cycles, the floor; no schedule of period seven fits the slots and the spacing. With one
-entry, one per seven cycles. AtomicLoad, Swap and Compare also use one hit read buffer entry
-(drained at one line per two cycles). The figure is what the schedule permits; it is to be
-measured once the unit is in the bank.
+**Throughput (by construction).** Back-to-back atomics to different lines of one bank
+execute at one every four cycles, 0.25 atomics a cycle per bank, which is the floor of the
+specification and the most the schedule permits. The figure follows from the fixed
+schedule, cycle by cycle. An atomic whose T1 is in cycle *t* uses the T1 slots *t* (its
+pass), *t* + 3 (its tag write bubble: T1 is blocked while it is in T4) and *t* + 6 (the
+write slot: ``t1_hold`` at A1); it takes a lock entry at its T3 (*t* + 2) and holds it to the
+end of its A3 (*t* + 8), the entry being free again from *t* + 9; and ``lk_free`` is low in the two
+cycles after a lock was set (*t* + 3 and *t* + 4), so the next atomic's T3 is at *t* + 5 at
+the earliest. Its T1 cannot be *t* + 3 (the bubble), so the next atomic's T1 is *t* + 4, and
+in the steady state the slots repeat with period four:
+
+.. list-table:: Steady state, atomic A at T1 in cycle *t*, B in *t* + 4, C in *t* + 8
+   :header-rows: 1
+   :widths: 12 30 58
+
+   * - Cycle
+     - T1
+     - Locks and stages
+   * - *t*
+     - A
+     - the atomic of *t* - 4 (Z) in T3 two cycles before holds entry 1
+   * - *t* + 1
+     - free for any other pass (not an atomic: A in T2)
+     - Z in A1 next cycle
+   * - *t* + 2
+     - idle (``t1_hold`` of Z, its A1)
+     - A in T3: ``lk_free`` (Z's lock set in *t* - 2), takes entry 0
+   * - *t* + 3
+     - idle (A's tag write bubble)
+     - A in T4; ``lk_free`` low in *t* + 3 and *t* + 4
+   * - *t* + 4
+     - B
+     - Z's A3 (entry 1 released at the end of the cycle)
+   * - *t* + 5
+     - free
+     - A in D2 (read return and write done pushed)
+   * - *t* + 6
+     - idle (``t1_hold`` of A)
+     - B in T3: takes entry 1 (free since *t* + 5)
+   * - *t* + 7
+     - idle (B's bubble)
+     - A in A2
+   * - *t* + 8
+     - C
+     - A's A3: entry 0 released at the end of the cycle; C's T3 in *t* + 10 takes it
+
+So of every four T1 slots one carries an atomic, two are the atomics' bubble and write
+slot (which carries an AtomicCompare's dirty step), and one (*t* + 1 modulo 4) is left for
+other passes; the tag write bubble of a matching compare's dirty step (*t* + 9) falls in that
+free slot, so compares run at the same rate. With ``LOCK_ENTRIES`` = 1 the
+single entry is free again only at *t* + 9, so the period is seven (T1 slots *t*, *t* + 3,
+*t* + 6 of every seven): one atomic per seven cycles, below the floor. No schedule of a
+period below four fits the two idle slots and the lock spacing. With the T1 admission of
+atomics the figure stays one atomic every four cycles, 0.25 a cycle per bank, and no atomic
+replays for a lock entry: ``top_perf_atomic`` measures 0.2500 atomics per backlog cycle in
+both configurations (main: 1,440 atomics from six ports, 1,440 T3 passes; smallest: 1,000
+atomics from two ports, 1,000 T3 passes), where the schedule before it needed two T3 passes
+per atomic and left one atomic waiting.
+
+Conditions of the figure (all hold in the shipped configurations under the stated traffic):
+
+- ``LOCK_ENTRIES`` = 2 (the default with which ``gib_bank`` instantiates the unit);
+- every atomic hits a line that is not locked: a different line from the atomics in
+  flight (an atomic to a locked line waits for the lock, `Line lock and hazards`_), no
+  pending MSHR or victim buffer entry of the line, and no fetch table entry of another
+  atomic on it; lines in one set are allowed (the same-set hazard of an atomic ends with
+  its D2, before the next atomic's T3);
+- a new or replayed atomic is ready for T1 in every fourth slot: fills, eligible replays
+  and scrubs that take T1 first, or a maintenance step, use the free slot when it is free
+  and otherwise delay the next atomic by one slot of four. No atomic enters T1 in the free
+  slot (*t* + 1): atomic A is then in T2, so T1 does not admit an atomic (Decision (atomic
+  admission at T1)) and takes another source or nothing. The next atomic enters at *t* + 4,
+  when T2 and T3 hold the idle slots *t* + 3 and *t* + 2 and Z's entry is free at its T3
+  (Z in A3). A replayed atomic is taken before a new one in that slot, so under an unbroken
+  stream of atomics every atomic is performed in arrival order at its T1 (no starvation), at
+  the same rate of one every four cycles;
+- response room: one write done per atomic in the hit write buffer, and for AtomicLoad,
+  AtomicSwap and AtomicCompare one line in the hit read buffer (drained at one line per two
+  cycles) and the scrub queue reserve; the response crossbar and the ports take the
+  responses (no lasting backpressure);
+- one write data buffer entry per atomic from bank entry to its D2 (at least six cycles; main
+  16 entries, smallest 4) and its write data credit in the request crossbar;
+- the ports and the request crossbar deliver one atomic flit to the bank every four cycles:
+  each atomic needs an AXI ID not in use on either channel of its port (:doc:`ordering`,
+  atomics use their ID on both channels), so a port keeps several atomics outstanding only
+  with several IDs; several ports may feed one bank.
 
 **Timing.** A 64-bit add or magnitude compare takes two stages (A1 low 32 bits with the
 carry registered, A2 high 32 bits). Each stage has at most one 32-bit carry chain plus a
@@ -545,6 +707,10 @@ Ports of ``gib_atomic_unit``
        atomic (``lk_is_atomic``, ``lk_wdb_idx``) failed; ``fa_ready`` its line was fetched
        for it (the bank counts that flit once, as the miss of its allocation, and gives no
        hit pulse or hit event on its re-entry).
+   * - out ``lk_free_t1``
+     - T1, from flops: a lock entry will be free two cycles from now if no lock is set
+       meanwhile (free now, or its atomic in A2 or A3): T1 admits an atomic with it when no
+       atomic lookup is in T2 or T3 (Decision (atomic admission at T1)).
    * - ``lk_set_en``, ``lk_set`` (``SetW``), ``lk_way_oh`` (``Ways``)
      - T3: the pass takes ``ACT_ATOMIC`` (requires ``lk_free`` and not ``lk_hit``); the
        lock is set at the clock edge with ``lk_line``.
@@ -568,12 +734,25 @@ Ports of ``gib_atomic_unit``
        write data buffer output ``ex_wdata``; 0: not performed, lock released. The set and
        way of the write are those given with the lock at T3.
    * - out ``t1_hold``
-     - T1 takes nothing in this cycle (the atomic write slot, A1).
+     - T1 takes nothing in this cycle (the atomic write slot, A1), except the dirty step.
+   * - out ``dw_valid``, ``dw_line``
+     - A1, with ``t1_hold``: the executing atomic is an AtomicCompare; T1 takes its dirty
+       step (source ``SRC_ATDIRTY``) with line ``dw_line``.
+   * - out ``dw_dirty``
+     - A3 (the dirty step's T3), from registers: the compare matched; the step sets the
+       line's dirty bit at its T4.
    * - out ``wr_en``, ``wr_set``, ``wr_way_oh``, ``wr_data`` (512)
      - A3, from registers: stage a whole-line write into the data array (``st_merge`` 0);
        the bank's own ``st_en`` is low in this cycle.
    * - out ``lock_release``
-     - A lock entry is released this cycle (wake of requests replayed on a lock).
+     - A lock entry is released this cycle.
+   * - out ``lk_hit_id`` (``WDB_IDX_W`` + 1)
+     - T3, with ``lk_hit``: the lock met, {0, lock entry} or {1, fetch table entry}.
+   * - out ``lock_rel_id``, ``lock_held_id`` (2 x ``MAX_WDB`` each)
+     - By lock identifier (bits 0 to ``LOCK_ENTRIES`` - 1 the lock entries, bits ``MAX_WDB``
+       upwards the fetch table entries): released in this cycle (a lock entry freed, a ready
+       fetch table entry going idle); held now. The replay queue wakes ``WAIT_LOCK``
+       entries from them.
    * - ``mx_lu_port``, ``mx_lu_id``, ``mx_lu_line``, ``mx_lu_first``, ``mx_lu_last``,
        ``mx_lu_size``; out ``mx_armed``
      - T3, combinational: the access of an exclusive write; ``mx_armed``.
@@ -591,12 +770,13 @@ Integration with the bank
 Stage by stage, what the bank drives and reads (``gib_tag_hazard`` at T3, ``gib_tag_exec``
 at T4, ``gib_bank_post`` at D1 and D2, ``gib_data_array`` staging, ``gib_tag_select`` at T1):
 
-1. **T1** (``gib_tag_select``): ``t1_block`` also when ``t1_hold`` is high.
+1. **T1** (``gib_tag_select``): ``t1_block`` also when ``t1_hold`` is high; the dirty step
+   of an AtomicCompare (``dw_valid``) is taken in that cycle. An atomic enters only with
+   ``lk_free_t1`` and no atomic lookup in T2 or T3 (Decision (atomic admission at T1)).
 2. **T3** (``gib_tag_hazard``), for ``OP_ATOMIC``, in this order:
 
-   a. ``sset``, the refetch lock or ``lk_hit``: replay
-      (``WAIT_NONE``; a lock wake ``WAIT_LOCK`` woken by ``lock_release`` is better, see
-      Changes needed);
+   a. ``lk_hit``: replay (``WAIT_LOCK`` on ``lk_hit_id``), whether or not ``sset`` or the
+      refetch lock is also met; else ``sset`` or the refetch lock: replay (``WAIT_NONE``);
    b. not ``chk_legal``: ``ACT_RESP`` with SLVERR (needs ``hw`` room, and ``hr`` room if it
       returns data), as today;
    c. ``fa_failed``: ``ACT_RESP`` with SLVERR, same room;
@@ -604,7 +784,8 @@ at T4, ``gib_bank_post`` at D1 and D2, ``gib_data_array`` staging, ``gib_tag_sel
    e. hit: if ``lk_free`` and room (``hw``; ``hr`` and the scrub queue, ``rf``, when it
       returns data; ``rf`` always, since it may leave a refetch or a poison rewrite):
       ``ACT_ATOMIC`` with ``blk``, ``sset``, ``hw``, ``hr`` (returns data), ``rf``;
-      ``lk_set_en``; else replay (``WAIT_RSP`` for room, ``WAIT_NONE`` for the lock);
+      ``lk_set_en``; else replay (``WAIT_RSP`` for room; ``WAIT_NONE`` for the lock entry,
+      a guard never taken, since T1 admits an atomic only when it will find one);
    f. ``mc_hit``: replay ``WAIT_MSHR`` on ``mc_idx`` (never ``ACT_MERGE``);
    g. miss: ``ACT_ALLOC`` (atomic fetch).
 
@@ -614,7 +795,8 @@ at T4, ``gib_bank_post`` at D1 and D2, ``gib_data_array`` staging, ``gib_tag_sel
    follows the write decisions with a flag that makes its write done EXOKAY.
 3. **T4** (``gib_tag_exec``): ``vx_set`` = T4 set, ``vx_ways`` ORed into ``resv_ways``;
    ``t4_cancel`` when the T4 pass has ``act`` ``ACT_ATOMIC`` from T3 but replays;
-   ``ACT_ATOMIC``: dirty bit, PLRU MRU, data RAM read of the hit way, like a write hit;
+   ``ACT_ATOMIC``: dirty bit (not for AtomicCompare: its dirty step), PLRU MRU, data RAM
+   read of the hit way, like a write hit;
    an atomic ``ACT_ALLOC``: allocation as for a write miss, MSHR marked "no secondaries",
    no slot write, replay entry written with ``WAIT_MSHR`` on the new MSHR, ``fa_alloc_en``;
    a fill's T4: ``fr_*``; the monitor updates ``mx_arm_en`` / ``mx_dis_en`` from the
@@ -623,7 +805,7 @@ at T4, ``gib_bank_post`` at D1 and D2, ``gib_data_array`` staging, ``gib_tag_sel
    ``op_uses_wdata``).
 5. **D2** (``gib_bank_post``): ``ex_valid`` for ``ACT_ATOMIC``; ``ex_exec`` = no
    uncorrectable word in the line; refetch also for ``ACT_ATOMIC`` with an uncorrectable
-   word in a clean line (as a partial write: its T4 set the dirty bit); poison rewrite for
+   word in a clean line (as a partial write: the refetch invalidates the way); poison rewrite for
    ``ACT_ATOMIC`` in a dirty line; ``hr_push`` (original line ``da_data``, all SLVERR if not
    performed) and ``hw_push`` (OKAY, SLVERR if not performed) unless refetched; write data
    buffer entry freed (``wdb_free_*`` also to the unit). ``ex_line`` = ``da_data``,
@@ -642,9 +824,9 @@ at T4, ``gib_bank_post`` at D1 and D2, ``gib_data_array`` staging, ``gib_tag_sel
 Changes needed outside ``rtl/atomic/``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- ``gib_bank_pkg``: an action ``ACT_ATOMIC`` (``act_e`` has room); optionally a wait
-  condition ``WAIT_LOCK`` (``wait_e`` is full at 3 bits: it would widen to 4); an
-  "exclusive" bit in ``mshr_tgt_t``; an "EXOKAY" flag in ``op_t``.
+- ``gib_bank_pkg``: an action ``ACT_ATOMIC`` (``act_e`` has room); a wait condition
+  ``WAIT_LOCK`` (``wait_e`` widened from 3 to 4 bits); an "exclusive" bit in
+  ``mshr_tgt_t``; an "EXOKAY" flag in ``op_t``.
 - The bank files named in the list above; ``gib_mshr_file``: an MSHR that accepts no
   secondary target.
 - :ref:`atomic-flits` (interfaces chapter): monitor replacement is oldest first, not round
@@ -667,6 +849,14 @@ Checkers
   one write done and no read return; a slot of an unanswered atomic is not reused; every
   response names a slot that a flit to this bank holds; each atomic response comes within
   ``MAX_WAIT`` (20,000) cycles of the flit.
+- ``gib_atomic_wait_chk`` (bound to ``gib_bank``): every atomic lookup in T3 finds
+  ``lk_free`` high (T1 admission); no atomic waits to start more than 64 x ``LOCK_ENTRIES``
+  cycles while the bank starts more than ``CFG.wdb_entries`` other atomics. The wait of an
+  atomic (known by its write data buffer entry) runs from its first T3 pass that finds the
+  line and replays to the pass that starts or answers it; a pass that does not find the line
+  (it waits for memory) ends it. The bank holds at most ``CFG.wdb_entries`` atomics, every
+  one of which may legitimately go first (per-line order), so more than that within the
+  bound means younger atomics took its place.
 - ``gib_atomic_unit_chk``: a lock set only with ``lk_free`` and not ``lk_hit``;
   ``ex_valid`` exactly three cycles after ``lk_set_en`` (unless cancelled at T4); the ALU
   never started in two consecutive cycles; ``wr_en`` with the ALU result, with its lock
@@ -678,10 +868,13 @@ Integration as built
 ``gib_bank`` instantiates the unit (its sources are listed in ``rtl/bank/gib_bank.f``) and
 follows the plan above, with these decisions:
 
-- **No WAIT_LOCK.** A request that meets a lock replays with ``WAIT_NONE`` and retries at
-  once; ``wait_e`` keeps three bits and ``lock_release`` is not used. A lock is held at most
-  six cycles, so a retry costs a few passes of T1 at most; a line fetched for an atomic
-  stays locked until the atomic re-enters after the fill, which is a few cycles more.
+- **WAIT_LOCK.** A request that meets a lock replays with ``WAIT_LOCK`` on the lock's
+  identifier and is woken by that lock's release (`Line lock and hazards`_, Decision
+  (waiting for a lock)); ``wait_e`` has four bits. ``gib_bank`` connects ``lk_hit_id`` to
+  ``gib_tag_hazard`` (through ``gib_tag_pipe``) and ``lock_rel_id`` and ``lock_held_id`` to
+  ``gib_replay_queue``; ``lock_release`` is not used. A request waiting on a lock no longer
+  re-enters T1 while the lock is held; in ``bank_atomic`` the line lock is met by few passes
+  (:doc:`bank`, Replay queue, measured replays).
 - **No EXOKAY flag in op_t.** An exclusive write reaches a write action only when armed
   (else ``ACT_RESP``), so D2 answers EXOKAY from the operation code and the action: an
   exclusive read hit on every granule without error, a performed exclusive write hit or
@@ -706,5 +899,5 @@ Status
 
 The unit is instantiated by ``gib_bank`` as described in `Integration as built`_; lint
 (Verilator ``-Wall``, slang, Verible) is clean for ``gib_atomic_unit`` and ``gib_bank`` in
-both configurations. ``gib_atomic_rsp_chk`` and the other checkers of ``dv/assert/atomic/``
-are not in the bank test's file list yet. Maintenance (step 9 of the plan) is not built.
+both configurations. The checkers of ``dv/assert/atomic/`` are compiled into the bank and
+top testbenches (the unit's own testbench takes those of its modules).

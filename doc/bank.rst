@@ -207,8 +207,10 @@ T4 like a write hit (tag write bubble) and answers at D2 (*k* + 5) like a read h
 return with the line before the atomic, write done. The atomics unit computes the new line
 in A1 and A2 and stages it for the data array at A3 (*k* + 8) in place of the D2 pass: the
 slot is empty, since T1 took nothing in the atomic's T4 cycle. T1 takes nothing at A1
-(*k* + 6), so no T4 reads the data RAMs in the write cycle *k* + 9. From T3 to A3 the line
-is locked (:doc:`atomic`, Line lock and hazards).
+(*k* + 6), so no T4 reads the data RAMs in the write cycle *k* + 9; for an AtomicCompare it
+takes the compare's dirty step there (source ``SRC_ATDIRTY``: tag read at T1, at T4 the
+dirty bit set if the compare matched, no data RAM access). From T3 to A3 the line is locked
+(:doc:`atomic`, Line lock and hazards).
 
 T1: input selection and admission
 ---------------------------------
@@ -234,6 +236,16 @@ in the fill queue and T1 takes the next source. The fill queue holds one entry p
 so it never overflows. The fill pass carries only its MSHR index; its line is already in
 the MSHR's fill RAM.
 
+**Atomic admission.** An atomic (a replay, a refetch from the scrub queue, or a new request)
+is taken only when no atomic lookup is in T2 or T3 and the atomics unit's ``lk_free_t1`` is
+high (a lock entry free, or its atomic in A2 or A3); otherwise it waits for that cycle: the
+replay queue offers nothing when its oldest ready entry is an atomic (it keeps its age), a
+refetched atomic stays in the scrub queue, a new atomic at the head of the input queue stays
+there and T1 takes no prefetch behind it; T1 takes the next source by priority. Then the atomic finds a lock entry free at its T3, since
+only the atomics in T2 and T3 could have set a lock in between (:doc:`atomic`, Decision
+(atomic admission at T1)). A replayed atomic takes the first slot that admits one before any
+new atomic, so no atomic is refused a lock entry while younger atomics take it.
+
 T2 and T3: compare and hazards
 ------------------------------
 
@@ -258,10 +270,12 @@ pending MSHR):
    * - an older pass to the same set in T4, D1 or D2 writes tags or data (``sset``), or
        the set is locked (a refetch in the set waits in the scrub queue or is in T2)
      - replay, ready at once (``WAIT_NONE``): this pass read stale tags, or must not
-       use the line before the refetch has invalidated it.
+       use the line before the refetch has invalidated it; if the line is also locked by an
+       atomic, the replay waits for that lock instead (``WAIT_LOCK``, next row).
    * - the line is locked by an atomic (a lock entry, or a fetched line waiting for its
        atomic)
-     - replay, ready at once (``WAIT_NONE``); a scrub is dropped, a prefetch too.
+     - replay until that lock is released (``WAIT_LOCK`` on the lock's identifier,
+       :doc:`atomic`, Decision (waiting for a lock)); a scrub is dropped, a prefetch too.
    * - exclusive write, the monitor not armed for it (:doc:`atomic`, Exclusive monitor)
      - ``ACT_RESP``: write done OKAY, nothing written; or ``WAIT_RSP``. An armed exclusive
        write is a write from here on (write done EXOKAY). An exclusive write that comes back
@@ -275,7 +289,8 @@ pending MSHR):
    * - hit, atomic
      - ``ACT_ATOMIC`` (lock set, ``blk``, ``sset``, ``hw``, ``hr`` when it returns data,
        ``rf``) with a free lock entry and room, else ``WAIT_RSP`` (room) or ``WAIT_NONE``
-       (no lock entry).
+       (no lock entry: a guard, never taken since T1 admits an atomic only when it will find
+       one, `T1: input selection and admission`_).
    * - pending MSHR, atomic
      - replay until its release (``WAIT_MSHR``): an atomic never merges.
    * - hit, write
@@ -313,9 +328,15 @@ not reserved by a pending fill of the set (each valid MSHR that installs reserve
 way in its set) nor by the atomics unit (a locked way, or a fetched line waiting for its
 atomic: ``vx_ways``), and within the request's partition mask; only when the partition has no
 enabled way (an all-zero mask, or every way of its mask disabled) is every enabled
-unreserved way allowed. A miss whose partition's ways are all reserved replays. ``gib_plru`` picks the lowest allowed
-invalid way, else walks the tree. An allocation finding no allowed way replays until an
-MSHR is released (``WAIT_FILL``).
+unreserved way allowed. A miss whose partition's ways are all reserved replays.
+**Decision (every way disabled).** When ``way_enable`` is clear for every way that is powered
+and not shutting down, the enabled ways are taken to be the ways powered and not shutting
+down (:doc:`maint`, Ways, enables and partitions): the partition mask is applied to those,
+and dropped when it leaves none. The maintenance engine never shuts down the last way, so a
+miss always has a way to allocate into; a replay that could only end when software sets a
+``way_enable`` bit would hang the request. ``gib_plru`` picks the lowest allowed
+invalid way, else walks the tree. An allocation finding no allowed way (every allowed way
+reserved) replays until an MSHR is released (``WAIT_FILL``).
 
 **Resources.** An allocation needs a free MSHR (a prefetch needs more free MSHRs than
 ``CFG.mshr_demand_reserve``; each MSHR has its own data slot) and, for a dirty victim, a
@@ -331,12 +352,14 @@ write (hit write, merge, allocation, full-line write) or an atomic disarms the l
 the writer's own entry except for an exclusive write.
 
 **Execution.** In the same cycle T4 writes the tags (invalidations; dirty bit of a write
-hit or an atomic; prefetched bit cleared on the first demand hit; the victim removed at allocation;
-the new line of a full-line write or a fill, with its fill latency saturated to 8 bits),
-updates the PLRU (MRU, or LRU for a prefetch fill with LRU insertion), sets the data RAM
-read address (the hit way, or the dirty victim's way), allocates, merges into or releases
-the MSHR, allocates the victim buffer entry, and writes or frees the replay entry. A read
-miss with read-allocate clear allocates an MSHR that does not install (no victim).
+hit, of an atomic other than AtomicCompare, and of a matching AtomicCompare's dirty step
+(``ACT_AT_DIRTY``, :doc:`atomic`, Decision (dirty step of an AtomicCompare)); prefetched bit
+cleared on the first demand hit; the victim removed at allocation; the new line of a
+full-line write or a fill, with its fill latency saturated to 8 bits), updates the PLRU
+(MRU, or LRU for a prefetch fill with LRU insertion), sets the data RAM read address (the
+hit way, or the dirty victim's way), allocates, merges into or releases the MSHR, allocates
+the victim buffer entry, and writes or frees the replay entry. A read miss with read-allocate
+clear allocates an MSHR that does not install (no victim).
 
 Replay queue
 ------------
@@ -352,7 +375,11 @@ with its wait condition:
    * - Condition
      - The entry becomes ready when
    * - ``WAIT_NONE``
-     - at once (same-set or lock hazard: retry).
+     - at once (same-set hazard, set lock of a refetch; no free lock entry for an atomic,
+       a guard never taken: retry).
+   * - ``WAIT_LOCK``
+     - line lock ``wait_idx`` of the atomics unit (a lock entry, or a line fetched for an
+       atomic) is released, in this or the previous cycle, or is not held.
    * - ``WAIT_MSHR``
      - MSHR ``wait_idx`` is released (in this or the previous cycle, or is already free).
    * - ``WAIT_MSHR_ANY``
@@ -369,8 +396,10 @@ with its wait condition:
      - any MSHR is released (a way reservation ended), or none is valid, or a fill
        enters T1.
 
-The previous cycle's release pulses are kept, since a T3 check may have seen an MSHR or
-victim entry valid one cycle before the T4 write. ``WAIT_MSHR_ANY`` and ``WAIT_FILL`` also
+The previous cycle's release pulses are kept, since a T3 check may have seen an MSHR,
+victim entry or lock valid one cycle before the T4 write. Each entry holds its own wait
+index and compares it with the release vectors (MSHR, victim entry, lock identifier): no
+entry is searched for. ``WAIT_MSHR_ANY`` and ``WAIT_FILL`` also
 clear when a fill enters T1: its MSHR is released at its T4, three cycles later, and a
 request woken then re-enters T1 at the earliest in the next cycle, so it reaches T4 just
 after the release instead of about five cycles later (the MSHR's idle time between release
@@ -379,8 +408,37 @@ MSHR first, the woken one replays again. Ready entries re-enter T1 oldest first,
 ahead of new requests (:doc:`ordering`, Hazards that send a request to the replay queue):
 an age matrix of ``replay_depth`` x ``replay_depth`` bits records, for each entry, which
 entries in use were written before it; a new entry is younger than every entry in use and
-an entry keeps its age while it replays again. An entry in flight is freed at T4 when its
-request goes ahead or rewritten when it replays again. The line of each entry that is the newest of its
+an entry keeps its age while it replays again. An atomic that is the oldest ready entry is
+offered only while T1 admits an atomic (``atomic_ok``, `T1: input selection and admission`_);
+otherwise the queue offers nothing in that cycle. An entry in flight is freed at T4 when its
+request goes ahead or rewritten when it replays again.
+
+**Measured replays.** Counted by a probe on the replay queue's writes (each one is later one
+re-entry into T1) and on T3, in ``bank_atomic`` (main configuration seed 1, smallest seed 2),
+with requests on a locked line retrying at once, and with them waiting for the lock
+(``WAIT_LOCK``; this design, which also has the dirty step of an AtomicCompare):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - ``bank_atomic``
+     - retry at once (``WAIT_NONE``)
+     - ``WAIT_LOCK``
+   * - main: replay queue writes; T3 lookup passes; passes on a line lock
+     - 1,039; 1,863; 41
+     - 1,026; 1,858; 40 (48 entries written ``WAIT_LOCK``)
+   * - smallest: replay queue writes; T3 lookup passes; passes on a line lock
+     - 1,192; 1,985; 76
+     - 1,210; 2,004; 78 (101 entries written ``WAIT_LOCK``)
+
+The difference is within the variation that any change of timing gives this test (its
+traffic and backpressure are random per cycle): the lock is met by about 2 % to 4 % of the T3
+passes, nearly always once per request, because the atomic's same-set hazard (T4 to D2)
+covers the first half of its lock and a retry takes at least four cycles to come back. Most
+replays of the test are same-set hazards of the writes in its one set (``WAIT_NONE``, 779 of
+1,026 in the main configuration). The wait matters where a lock is held longer than a retry:
+a line fetched for an atomic stays locked from its fill until the atomic executes. The line of each entry that is the newest of its
 line is marked tail, so a joining request finds exactly one predecessor.
 
 Tag array
@@ -396,7 +454,11 @@ is the pass's own T1 read. That read is current for every pass that writes: a lo
 scrub whose set was written by an older pass after its T1 read is stale at T3 and replays
 (or is dropped) without writing tags; a fill, which never replays, takes the set words
 written in the two cycles before its T4 (the only writes that can fall between its read
-and its write, since T1 is idle in a tag write cycle) from two forwarding registers.
+and its write, since T1 is idle in a tag write cycle) from two forwarding registers. The
+forwarding registers (set number and set word) are reset with their valid bits: the
+forwarding is selected by the valid bits, but in the synthesized netlist started from
+unknown values the optimized select logic otherwise carried the unknown words into the other
+ways of a bank's first tag write, and a later read of that set into a tag parity error.
 After reset a sweep writes the all-zero entry (invalid, good parity) to every set, one set
 a cycle, while ``init_busy`` holds the pipeline. The RAM is powered while any way is and
 not in retention; the entries of a way that is shut down are kept and ignored
@@ -449,7 +511,8 @@ and reports, per word, correctable and uncorrectable. D2 then:
   line as read) and the write done, OKAY, and hands the corrected line and the write data to
   the atomics unit, which writes the whole line re-encoded at A3 (so correctable words are
   repaired, no scrub is queued); an uncorrectable word in a clean line sends it back as a
-  refetch (its T4 set the dirty bit, as a partial write's does); in a dirty line it is not
+  refetch (the refetch invalidates the way whether its T4 set the dirty bit or not, as for a
+  partial write); in a dirty line it is not
   performed: SLVERR on the write done and on every response of the read return (the line as
   read), and a rewrite that poisons the word is queued;
 - for a dirty victim: sends the corrected line with a poison bit per uncorrectable word
@@ -556,6 +619,41 @@ a gap. The victim buffer's read has priority, except while a half is offered on
 ``rd_ret_o`` alternates whole lines (half 0 then half 1) between the hit read buffer and
 the fill drain; ``wr_done_o`` alternates between the hit write buffer and the fill drain;
 an offered transfer stays until taken.
+
+**Timing of the read schedule.** The read address of the output line RAM for the next
+cycle depends on this cycle's handshakes (``rd_ret_o`` taken, a fill write target answered
+on ``wr_done_o``), whose ready comes combinationally through the response crossbar's
+arbitration of every bank. To keep the pointer decode off that path:
+
+- The fill head is decoded into registers: the target being answered (port, slot,
+  exclusive, read or write), whether it is its fill's last, the fill's memory response, and
+  whether the next target of the head fill and the first target of the next fill are
+  writes. They are loaded every cycle from three candidates (no answer, the head target
+  answered, the head fill's last target answered) that depend on registers only; the
+  cycle's answer only selects among them. A descriptor is written only at the descriptor
+  pointer, never at an entry between the head and the line pointer (T1 takes a fill only
+  with an entry free), so the registers equal the descriptors whenever the head line is
+  written; the bank's checker asserts it.
+- The head pointer has a copy (``frp_s_q``) for the read schedule and the head's line
+  state, so the high fan-out of the pointer into the descriptor multiplexers stays off the
+  schedule; the checker asserts the two are equal.
+- The choice of the next line is worked out from registered terms for each of the four
+  outcomes of the two handshakes, together with its read address (one of the hit head,
+  the hit entry after it, the fill head, the fill entry after it) and whether the RAM
+  output already holds it; the handshakes select one of the four.
+
+The cycle behaviour is unchanged: the same line is read in the same cycle as before, so
+read hit latency and the return bandwidth are those of the response buffer above.
+
+Measured by synthesis of the smallest configuration, timed before placement: the path from
+one bank's fill head pointer through the response crossbar's arbitration into the other
+bank's read address now reaches the last two gates in about 0.8 ns (before: 1.0 ns, after a
+0.5 ns buffer tree on the pointer). What remains on it is the drive of the read address and
+read enable into the twelve register-file macros of the output line RAM, which technology
+mapping sizes without the macros' input load: one run met setup at the slow corner with
+45.8 ps to spare, a run of a later tree missed by 142.1 ps on 26 of these endpoints.
+Driving those pins from a register (reading the next line a cycle earlier) or buffering the
+macro inputs in synthesis would remove that dependence; neither is built yet.
 
 Events, status and power
 ------------------------

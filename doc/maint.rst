@@ -205,10 +205,14 @@ power-up; the way is allocated into only when it is on in the bank and enabled.
 ``way_enable`` AND NOT (ways with a shutdown in progress). A miss of partition *p* chooses
 among ``part_way_mask[p]`` AND *A*; when that is empty (all of the partition's ways off,
 shutting down or disabled, or an all-zero mask) it chooses among every way of *A*, the rule
-that :doc:`registers` gives for an all-zero mask. When *A* itself is empty (software cleared
-every ``way_enable`` bit of the ways that are on) the bank falls back to (ways on) AND NOT
-(shutting down), so a miss always finds a way. The engine's refusal of the last way's
-shutdown keeps that set non-empty.
+that :doc:`registers` gives for an all-zero mask.
+**Decision (every way disabled).** When *A* itself is empty (software cleared every
+``way_enable`` bit of the ways that are on) the bank takes *A* = (ways on) AND NOT (shutting
+down) instead, with the same partition rule: ``part_way_mask[p]`` AND *A* first, every way of
+*A* when that is empty. A miss then always finds a way (the engine's refusal of the last
+way's shutdown keeps that set non-empty); a replay until software sets a ``way_enable`` bit
+would hang the request. The ways reserved by pending fills and by the atomics unit are
+excluded afterwards, as always (:doc:`bank`, Victim select).
 
 Quiesce clean
 -------------

@@ -45,8 +45,8 @@ Structure
    * - Module
      - Function
    * - ``gib_port``
-     - Instantiates the submodules; request arbiter and request register; ``busy`` and
-       ``wake``.
+     - Instantiates the submodules; request arbiter and request register; ``busy``,
+       ``inflight`` and ``wake``.
    * - ``gib_port_ar``
      - AR decode, read ordering table claim, AR FIFO, read splitter.
    * - ``gib_port_aw``
@@ -227,6 +227,16 @@ the ID's head slot, stepping the beat offset by the slot metadata (INCR, WRAP in
 container, FIXED); when the slot's last beat leaves, the next slot of the chain becomes the
 head. If a later line of the burst has not returned, R has a gap; no other burst fills it.
 
+The head pointers of the ordering table and the slot metadata have no reset: a head pointer
+holds a value only while its ID's chain is not empty (``ent_ne_q``), a slot's metadata only
+while the slot is allocated (``slot_busy_q``). The scheduler reads both through a mask by
+that state (slot 0 for an empty chain, zero metadata for a free slot), so every index and
+select of the scheduler is defined from reset on. The RTL acts on no masked value; the mask
+is there for the synthesized netlist started from unknown values, whose gates would
+otherwise carry an unknown head pointer past the gating by ``ent_ne_q`` into ``s_rvalid``
+(after reset, and again whenever a chain empties and its head takes the link of a slot that
+has none).
+
 Each emitted beat is loaded into the beat register with its ID, response and RLAST, and
 takes its data from one of two sources:
 
@@ -280,8 +290,23 @@ request), plus:
   one INCR beat aligned to the size; AtomicCompare of 2 to 32 bytes aligned to half the
   size, in one INCR beat when it fits the bus, else in full-width beats, INCR from the
   container start and WRAP from its upper half; ``AWLOCK`` 0; no reserved ``AWATOP``. An
-  illegal atomic sends no flit and is answered SLVERR on B and, if it returns data, on its
-  R beats.
+  illegal atomic sends no flit and is answered SLVERR on B and, if it returns data
+  (``AWATOP[5]`` = 1, see the decision below), on its R beats, data zero: ``AWLEN`` + 1
+  beats, or (``AWLEN`` + 1) / 2 for an AtomicCompare of more than one beat, from one read
+  slot.
+
+**Decision (atomics that return data).** The port sends R beats for an atomic exactly when
+``AWATOP[5]`` is 1: AtomicLoad, AtomicSwap, AtomicCompare and every reserved encoding of
+type ``11`` (``AWATOP[5:4]`` = ``11`` with ``AWATOP[3:0]`` other than ``0000`` swap and
+``0001`` compare). A manager that issues type ``11`` expects read data, as for AtomicSwap and
+AtomicCompare (AMBA AXI Protocol Specification, section A7.4, Atomic transactions); a B
+alone would leave it waiting for R with its ID in use. The reserved encoding is illegal: it
+gets SLVERR on both R and B, performs no write, and gets ``AWLEN`` + 1 R beats as an
+AtomicSwap would (:doc:`atomic`, Decision (reserved AWATOP of type 11)). It therefore also
+takes a read ordering table entry and a read slot like any atomic with read data, and its
+ID stays in use until its RLAST and its B have been taken. For every legal atomic the beat
+count above equals ``max(1, inbound size / bus bytes)`` (atomic and exclusive flits,
+below).
 
 ``s_awready`` is high when ``pwr.hold`` is low, the AW FIFO has room, a write transaction
 entry is free and both ordering tables accept the ID:
@@ -293,7 +318,7 @@ entry is free and both ordering tables accept the ID:
 
 While an atomic is offered (``s_awvalid`` high, ``AWATOP`` not 0), whether or not it is
 accepted in that cycle, the port holds an AR whose ``ARID`` equals ``AWID``; while the
-offered atomic returns data (AtomicLoad, AtomicSwap, AtomicCompare) it also holds an AR that
+offered atomic returns data (``AWATOP[5]`` = 1) it also holds an AR that
 needs a free read ordering table entry. So an AR of the atomic's ID cannot pass the lookup
 before the atomic's entry is visible, and an AR and an atomic accepted in the same cycle take
 different entries (the AR joins the valid entry of its own ID, the atomic takes a free one).
@@ -301,8 +326,8 @@ The hold is decided from ``s_awvalid``, ``s_awatop`` and the compare of ``s_arid
 ``s_awid``, not from the atomic's acceptance, which depends on the lookups of ``AWID`` in
 both ordering tables: no path runs from those lookups to ``s_arready``. It is conservative:
 an AR is held for as long as such an atomic waits on AW, and an AR of the atomic's ID then
-waits behind it. The atomic's ID stays in use until its B has been taken and, for
-AtomicLoad, AtomicSwap and AtomicCompare, its RLAST has been taken (:doc:`ordering`, atomics
+waits behind it. The atomic's ID stays in use until its B has been taken and, for an
+atomic that returns data, its RLAST has been taken (:doc:`ordering`, atomics
 use their ID on both channels).
 
 W collector
@@ -398,15 +423,27 @@ part. ``req_o.valid``, ``req_o.flit`` and ``req_o.wdata`` come from the register
 until ``req_o.ready``; ``req_o.wdata`` is loaded only with a flit that has write data
 (``op_has_wdata``) and is don't-care beside other flits.
 
-Power: hold, busy and wake
---------------------------
+Power: hold, busy, inflight and wake
+------------------------------------
 
 - ``pwr.hold`` holds ``s_arready`` and ``s_awready`` low; accepted transactions complete,
-  including their W beats, R beats and B.
+  including their W beats, R beats and B. ``s_arready`` and ``s_awready`` are ANDed with NOT
+  ``pwr.hold``, so the hold applies in the cycle it is high.
 - ``pwr.busy`` is high while ``s_arvalid`` or ``s_awvalid`` is high or any accepted
   transaction is in the port: an AR or AW FIFO entry, a burst being split or collected, a
   candidate, the request register, a read ordering table entry (until RLAST is taken), a busy
   read or write slot, a write transaction or a B waiting in the B register.
+- ``pwr.inflight`` is ``pwr.busy`` without its ``s_arvalid`` and ``s_awvalid`` terms: the
+  OR of the register outputs listed above (AR and AW FIFO occupancy, the splitter's and the
+  W collector's state, the candidates, the request register, read ordering table entries,
+  busy slots, write transactions, the B register). An AR or AW taken at an edge has its
+  FIFO entry and ordering table entry from that edge, so ``inflight`` is high from the cycle
+  after the handshake; the read ordering table entry is freed by the edge that takes the
+  last R beat and the write transaction by the edge that takes the B, so ``inflight`` is
+  high up to the cycle of that handshake and low in the next one if nothing else is open.
+  It has no path from the AXI inputs. The power and quiesce controller waits for it before
+  it accepts a quiescence request (:doc:`power`, Quiesce sequence); the bound checker
+  ``gib_port_pwr_chk`` compares it with a count of the transactions seen on the AXI pins.
 - ``pwr.wake[b]`` is combinational from registers only: high for bank *b* while an AR or AW
   waits behind its FIFO's head with its first line in bank *b*, while the read splitter
   offers or the W collector collects a line of bank *b*, and while the W collector's

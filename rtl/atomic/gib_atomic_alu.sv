@@ -10,9 +10,9 @@
 //   only legal ones).
 // Latency: in_valid in cycle t (the atomic's D2) captures the inputs into the line register;
 //   A1 (t+1) adds bytes 0-3 of the word, A2 (t+2) bytes 4-7, selects the result and writes the
-//   new line into the same line register; out_valid and out_line in t+3 (A3) from it. The line
-//   register holds one atomic from t to t+3, so in_valid comes at least three cycles apart (the
-//   unit's lock schedule ensures it).
+//   new line into the same line register; out_valid, out_line and out_cmp_fail in t+3 (A3). The
+//   line register holds one atomic from t to t+3, so in_valid comes at least three cycles apart
+//   (the unit's lock schedule ensures it).
 // Handshakes: none (fixed latency, never stalls).
 module gib_atomic_alu (
     // Clock and reset
@@ -25,8 +25,10 @@ module gib_atomic_alu (
     input  logic [gib_pkg::LINE_OFF_W-1:0] in_first,
     input  logic [ gib_pkg::LINE_BITS-1:0] in_line,
     input  logic [ gib_pkg::LINE_BITS-1:0] in_wdata,
-    // New line, three cycles later
+    // New line, three cycles later; out_cmp_fail: an AtomicCompare whose compare failed (the
+    // line is unchanged)
     output logic                           out_valid,
+    output logic                           out_cmp_fail,
     output logic [ gib_pkg::LINE_BITS-1:0] out_line
 );
 
@@ -319,10 +321,15 @@ module gib_atomic_alu (
     end
   end
 
-  // A3: the new line in the line register
+  // A3: the new line in the line register, and the outcome of a compare
   always_ff @(posedge clk) begin
-    if (!rst_n) out_valid <= 1'b0;
-    else out_valid <= r2_v;
+    if (!rst_n) begin
+      out_valid    <= 1'b0;
+      out_cmp_fail <= 1'b0;
+    end else begin
+      out_valid    <= r2_v;
+      out_cmp_fail <= r2_v && is_cmp && !match;
+    end
   end
 
   assign out_line = r1_line;

@@ -9,7 +9,9 @@
 //   (fr_en), and back to idle when the write data buffer entry is freed (fe_en, D2 of the
 //   atomic's final pass). A ready entry locks its line for every request but its own atomic
 //   (q_locked) and keeps its way out of victim selection (vx_ways), so the fetched line is
-//   the atomic's until it executes; q_failed tells the atomic at T3 that its fetch failed,
+//   the atomic's until it executes (q_locked_idx names the entry; rel_vec pulses when a ready
+//   entry goes idle, held_vec is the ready entries: a request replayed on the lock waits for
+//   that release); q_failed tells the atomic at T3 that its fetch failed,
 //   q_ready that its line was fetched for it (the bank counts that flit's miss only).
 // Latency: updates at the clock edge; queries combinational from the entries.
 // Handshakes: none.
@@ -38,11 +40,15 @@ module gib_atomic_fetch #(
     input  logic                               q_is_atomic,
     input  logic [     gib_pkg::WDB_IDX_W-1:0] q_wdb,
     output logic                               q_locked,
+    output logic [     gib_pkg::WDB_IDX_W-1:0] q_locked_idx,
     output logic                               q_failed,
     output logic                               q_ready,
     // T4 victim exclusion
     input  logic [gib_pkg::cfg_set_w(CFG)-1:0] vx_set,
     output logic [           CFG.num_ways-1:0] vx_ways,
+    // Lock release (a ready entry freed this cycle) and the ready entries
+    output logic [        CFG.wdb_entries-1:0] rel_vec,
+    output logic [        CFG.wdb_entries-1:0] held_vec,
     // Status
     output logic                               busy
 );
@@ -106,16 +112,20 @@ module gib_atomic_fetch #(
     end
   end
 
+  // One ready entry per line (a ready line is locked for every other atomic, so no second
+  // atomic of the line allocates): the OR of the matching indices is the index
   always_comb begin
-    q_locked = 1'b0;
-    q_failed = 1'b0;
-    q_ready  = 1'b0;
-    vx_ways  = '0;
-    busy     = 1'b0;
+    q_locked     = 1'b0;
+    q_locked_idx = '0;
+    q_failed     = 1'b0;
+    q_ready      = 1'b0;
+    vx_ways      = '0;
+    busy         = 1'b0;
     for (int unsigned i = 0; i < N; i++) begin
       if (st_q[i] == FA_READY && line_q[i] == q_line &&
           !(q_is_atomic && q_wdb[IdxW-1:0] == IdxW'(i))) begin
-        q_locked = 1'b1;
+        q_locked     = 1'b1;
+        q_locked_idx = q_locked_idx | WDB_IDX_W'(i);
       end
       if (q_is_atomic && q_wdb[IdxW-1:0] == IdxW'(i) && st_q[i] == FA_FAIL) q_failed = 1'b1;
       if (q_is_atomic && q_wdb[IdxW-1:0] == IdxW'(i) && st_q[i] == FA_READY) q_ready = 1'b1;
@@ -123,6 +133,13 @@ module gib_atomic_fetch #(
         vx_ways = vx_ways | (Ways'(1'b1) << way_q[i]);
       end
       if (st_q[i] != FA_IDLE) busy = 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < N; i++) begin
+      held_vec[i] = (st_q[i] == FA_READY);
+      rel_vec[i]  = held_vec[i] && fe_en && (fe_wdb[IdxW-1:0] == IdxW'(i));
     end
   end
 

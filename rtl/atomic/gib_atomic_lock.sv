@@ -3,10 +3,11 @@
 // Function: LOCK_ENTRIES entries of {line, set, way} in flops. An atomic that executes takes
 //   the lowest free entry at its T3 (set_en; set_idx names it); the entry is released by a
 //   bit of free_mask (the atomic turned into a replay at T4, was not performed at D2, or its
-//   write was staged at A3). cmp_line reports whether a line is locked (T3 hazard check);
-//   vx_set gives the locked ways of a set (T4 victim selection excludes them); rd_idx reads an
-//   entry's set and way (the write of the atomic). No line is locked twice: the T3 check
-//   replays an atomic whose line is locked.
+//   write was staged at A3). cmp_line reports whether a line is locked and by which entry
+//   (T3 hazard check, and the entry a replayed request waits for); vx_set gives the locked
+//   ways of a set (T4 victim selection excludes them); rd_idx reads an entry's set and way
+//   (the write of the atomic). No line is locked twice: the T3 check replays an atomic whose
+//   line is locked.
 // Latency: set and release take effect at the clock edge; compare and read ports are
 //   combinational from the entries.
 // Handshakes: set_en only while free_any (checked by the bound checker).
@@ -31,6 +32,7 @@ module gib_atomic_lock #(
     // T3 compare
     input  logic [   gib_pkg::LINE_ADDR_W-1:0] cmp_line,
     output logic                               cmp_hit,
+    output logic [               LK_IDX_W-1:0] cmp_idx,
     // T4 locked ways of a set
     input  logic [gib_pkg::cfg_set_w(CFG)-1:0] vx_set,
     output logic [           CFG.num_ways-1:0] vx_ways,
@@ -91,11 +93,16 @@ module gib_atomic_lock #(
     end
   end
 
+  // A line is held by at most one entry, so the OR of the matching indices is the index
   always_comb begin
     cmp_hit = 1'b0;
+    cmp_idx = '0;
     vx_ways = '0;
     for (int unsigned i = 0; i < N; i++) begin
-      if (valid_q[i] && line_q[i] == cmp_line) cmp_hit = 1'b1;
+      if (valid_q[i] && line_q[i] == cmp_line) begin
+        cmp_hit = 1'b1;
+        cmp_idx = cmp_idx | LK_IDX_W'(i);
+      end
       if (valid_q[i] && set_q[i] == vx_set) vx_ways = vx_ways | way_q[i];
     end
   end

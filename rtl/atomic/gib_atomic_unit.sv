@@ -9,7 +9,8 @@
 //   ex_exec 0 releases it), A1 c+4 (t1_hold: T1 takes nothing, so T4 is free in the write
 //   cycle), A3 c+6 (wr_en: the bank stages the write; lock released), data RAM write c+7.
 //   lk_free is low in the two cycles after a lock was set, so atomics reach T3 at least three
-//   cycles apart (the ALU holds one atomic's line from D2 to A3).
+//   cycles apart (the ALU holds one atomic's line from D2 to A3); lk_free_t1 tells T1 whether
+//   an atomic taken now will find a lock entry at its T3.
 // Latency: the T3 and T4 query ports are combinational from flops; updates at the clock
 //   edge; wr_* three cycles after ex_valid, from registers.
 // Handshakes: none; the bank's pipeline provides the fixed slots (see the atomics chapter).
@@ -32,7 +33,9 @@ module gib_atomic_unit #(
     input  logic                                               lk_is_atomic,
     input  logic                 [     gib_pkg::WDB_IDX_W-1:0] lk_wdb_idx,
     output logic                                               lk_hit,
+    output logic                 [       gib_pkg::WDB_IDX_W:0] lk_hit_id,
     output logic                                               lk_free,
+    output logic                                               lk_free_t1,
     output logic                                               fa_failed,
     output logic                                               fa_ready,
     input  logic                                               lk_set_en,
@@ -75,14 +78,24 @@ module gib_atomic_unit #(
     input  gib_pkg::line_req_t                                 ex_req,
     input  logic                 [     gib_pkg::LINE_BITS-1:0] ex_line,
     input  gib_pkg::line_wdata_t                               ex_wdata,
-    // T1 write slot and the A3 data array write
+    // T1 write slot and the A3 data array write. In the write slot of an AtomicCompare T1
+    // takes its dirty step (dw_valid, the line dw_line); dw_dirty at the step's T3 (A3): the
+    // compare matched, the step sets the line's dirty bit (a failed compare leaves it)
     output logic                                               t1_hold,
+    output logic                                               dw_valid,
+    output logic                 [   gib_pkg::LINE_ADDR_W-1:0] dw_line,
+    output logic                                               dw_dirty,
     output logic                                               wr_en,
     output logic                 [gib_pkg::cfg_set_w(CFG)-1:0] wr_set,
     output logic                 [           CFG.num_ways-1:0] wr_way_oh,
     output logic                 [     gib_pkg::LINE_BITS-1:0] wr_data,
-    // Status
+    // Lock identifiers (lk_hit_id): {0, lock entry} or {1, fetch table entry}. lock_rel_id
+    // pulses in the cycle a lock is released, lock_held_id is high while it is held;
+    // lock_release pulses when a lock entry is released
     output logic                                               lock_release,
+    output logic                 [     2*gib_pkg::MAX_WDB-1:0] lock_rel_id,
+    output logic                 [     2*gib_pkg::MAX_WDB-1:0] lock_held_id,
+    // Status
     output logic                                               busy
 );
 
@@ -140,6 +153,7 @@ module gib_atomic_unit #(
   logic  [LOCK_ENTRIES-1:0] free_mask;
   logic  [LOCK_ENTRIES-1:0] held;
   logic                     lock_cmp_hit;
+  logic  [      LkIdxW-1:0] lock_cmp_idx;
   logic  [CFG.num_ways-1:0] lock_vx_ways;
   logic                     exec_d2;
   logic                     set2_q;  // a lock was set two cycles ago
@@ -189,8 +203,29 @@ module gib_atomic_unit #(
 
   assign lock_release = |free_mask;
   assign t1_hold      = s_a1.v;
+
+  // The executing atomic's kind and line, from its D2 to its A1 (the dirty step of a compare)
+  logic                   a1_cmp_q;
+  logic [LINE_ADDR_W-1:0] a1_line_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) a1_cmp_q <= 1'b0;
+    else a1_cmp_q <= exec_d2 && (ex_req.atop == ATOP_COMPARE);
+  end
+
+  always_ff @(posedge clk) begin
+    if (exec_d2) a1_line_q <= ex_req.line_addr;
+  end
+
+  assign dw_valid   = s_a1.v && a1_cmp_q;
+  assign dw_line    = a1_line_q;
   // No lock in the two cycles after a lock was set, cancelled at T4 or not
-  assign lk_free      = free_any && !s_t4.v && !set2_q;
+  assign lk_free    = free_any && !s_t4.v && !set2_q;
+  // T1 admission of an atomic: a lock entry is free two cycles from now if no lock is set
+  // meanwhile (free now, or released at the end of this cycle or the next: its atomic is in A3
+  // or A2, which always advance). With no atomic in T2 or T3, which alone could set a lock in
+  // this cycle or the next, an atomic taken into T1 now finds lk_free at its T3.
+  assign lk_free_t1 = free_any || s_a2.v || s_a3.v;
 
   gib_atomic_lock #(
       .CFG         (CFG),
@@ -207,6 +242,7 @@ module gib_atomic_unit #(
       .free_mask (free_mask),
       .cmp_line  (lk_line),
       .cmp_hit   (lock_cmp_hit),
+      .cmp_idx   (lock_cmp_idx),
       .vx_set    (vx_set),
       .vx_ways   (lock_vx_ways),
       .rd_idx    (s_a3.idx),
@@ -218,58 +254,85 @@ module gib_atomic_unit #(
   // ---------------------------------------------------------------------------------------
   // Atomics that fetch their line
   // ---------------------------------------------------------------------------------------
-  logic                    fetch_locked;
-  logic [CFG.num_ways-1:0] fetch_vx_ways;
-  logic                    fetch_busy;
+  logic                       fetch_locked;
+  logic [      WDB_IDX_W-1:0] fetch_locked_idx;
+  logic [CFG.wdb_entries-1:0] fetch_rel;
+  logic [CFG.wdb_entries-1:0] fetch_held;
+  logic [   CFG.num_ways-1:0] fetch_vx_ways;
+  logic                       fetch_busy;
 
   gib_atomic_fetch #(
       .CFG(CFG)
   ) u_fetch (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .al_en      (fa_alloc_en),
-      .al_wdb     (fa_wdb_idx),
-      .al_mshr    (fa_mshr),
-      .al_line    (fa_line),
-      .fr_en      (fr_en),
-      .fr_mshr    (fr_mshr),
-      .fr_err     (fr_err),
-      .fr_way_oh  (fr_way_oh),
-      .fe_en      (wdb_free_en),
-      .fe_wdb     (wdb_free_idx),
-      .q_line     (lk_line),
-      .q_is_atomic(lk_is_atomic),
-      .q_wdb      (lk_wdb_idx),
-      .q_locked   (fetch_locked),
-      .q_failed   (fa_failed),
-      .q_ready    (fa_ready),
-      .vx_set     (vx_set),
-      .vx_ways    (fetch_vx_ways),
-      .busy       (fetch_busy)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .al_en       (fa_alloc_en),
+      .al_wdb      (fa_wdb_idx),
+      .al_mshr     (fa_mshr),
+      .al_line     (fa_line),
+      .fr_en       (fr_en),
+      .fr_mshr     (fr_mshr),
+      .fr_err      (fr_err),
+      .fr_way_oh   (fr_way_oh),
+      .fe_en       (wdb_free_en),
+      .fe_wdb      (wdb_free_idx),
+      .q_line      (lk_line),
+      .q_is_atomic (lk_is_atomic),
+      .q_wdb       (lk_wdb_idx),
+      .q_locked    (fetch_locked),
+      .q_locked_idx(fetch_locked_idx),
+      .q_failed    (fa_failed),
+      .q_ready     (fa_ready),
+      .vx_set      (vx_set),
+      .vx_ways     (fetch_vx_ways),
+      .rel_vec     (fetch_rel),
+      .held_vec    (fetch_held),
+      .busy        (fetch_busy)
   );
 
-  assign lk_hit  = lock_cmp_hit || fetch_locked;
+  assign lk_hit    = lock_cmp_hit || fetch_locked;
+  // A line both in a lock entry and ready in the fetch table (its atomic executing, from its
+  // T3 to its D2) names the lock entry, which is released later (A3)
+  assign lk_hit_id = lock_cmp_hit ? {1'b0, WDB_IDX_W'(lock_cmp_idx)} : {1'b1, fetch_locked_idx};
+
+  always_comb begin
+    lock_rel_id  = '0;
+    lock_held_id = '0;
+    for (int unsigned i = 0; i < LOCK_ENTRIES; i++) begin
+      lock_rel_id[i]  = free_mask[i];
+      lock_held_id[i] = held[i];
+    end
+    for (int unsigned i = 0; i < CFG.wdb_entries; i++) begin
+      lock_rel_id[MAX_WDB+i]  = fetch_rel[i];
+      lock_held_id[MAX_WDB+i] = fetch_held[i];
+    end
+  end
   assign vx_ways = lock_vx_ways | fetch_vx_ways;
 
   // ---------------------------------------------------------------------------------------
   // Computation and the A3 write
   // ---------------------------------------------------------------------------------------
   logic alu_out_valid;
+  logic alu_cmp_fail;
 
   gib_atomic_alu u_alu (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (exec_d2),
-      .in_atop  (ex_req.atop),
-      .in_size  (ex_req.size),
-      .in_first (ex_req.byte_first),
-      .in_line  (ex_line),
-      .in_wdata (ex_wdata.data),
-      .out_valid(alu_out_valid),
-      .out_line (wr_data)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (exec_d2),
+      .in_atop     (ex_req.atop),
+      .in_size     (ex_req.size),
+      .in_first    (ex_req.byte_first),
+      .in_line     (ex_line),
+      .in_wdata    (ex_wdata.data),
+      .out_valid   (alu_out_valid),
+      .out_cmp_fail(alu_cmp_fail),
+      .out_line    (wr_data)
   );
 
-  assign wr_en = s_a3.v;
+  // The A3 write rewrites the line also after a failed compare (unchanged bytes, re-encoded:
+  // a corrected word is repaired as by a scrub); only a matching compare dirties the line
+  assign dw_dirty = alu_out_valid && !alu_cmp_fail;
+  assign wr_en    = s_a3.v;
 
   // ---------------------------------------------------------------------------------------
   // Exclusive monitor

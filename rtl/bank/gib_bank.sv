@@ -61,6 +61,7 @@ module gib_bank #(
   localparam int unsigned ScCntW = $clog2(ScDepth + 1);
   localparam int unsigned FrDepth = 4;  // fill response buffer: fills with targets, lines
   localparam int unsigned FrCntW = $clog2(FrDepth + 1);
+  localparam int unsigned LockEntries = 2;  // atomics unit line locks (one atomic a 4 cycles)
   localparam int unsigned ErrDepth = 4;  // error event FIFO entries (a FIFO of four)
   localparam int unsigned PfeDepth = 8;  // prefetch event FIFO entries
 
@@ -308,6 +309,8 @@ module gib_bank #(
   logic                                                       at_t1_hold;
   logic                                                       at_lk_hit;
   logic                                                       at_lk_free;
+  logic                                                       at_lk_free_t1;
+  logic                                                       at_t1_ok;
   logic                                                       at_legal;
   logic                                                       at_fa_failed;
   logic                                                       at_fa_ready;
@@ -329,6 +332,12 @@ module gib_bank #(
   logic       [                    Ways-1:0]                  at_wr_way_oh;
   logic       [               LINE_BITS-1:0]                  at_wr_data;
   logic                                                       at_lock_release;
+  logic       [                LOCK_IDS-1:0]                  at_lock_rel_id;
+  logic       [                LOCK_IDS-1:0]                  at_lock_held_id;
+  logic       [               LOCK_ID_W-1:0]                  at_lk_id;
+  logic                                                       at_dw_valid;
+  logic       [             LINE_ADDR_W-1:0]                  at_dw_line;
+  logic                                                       at_dw_dirty;
   logic                                                       at_busy;
   logic       [                    Ways-1:0]                  mf_way_oh;
   // Write staging of the post stages (the atomics unit's A3 write takes the empty D2 slot)
@@ -379,6 +388,9 @@ module gib_bank #(
       .vb_valid      (vb_valid),
       .vb_avail      (vb_avail),
       .rsp_avail     (rsp_avail),
+      .atomic_ok     (at_t1_ok),
+      .lock_release  (at_lock_rel_id),
+      .lock_held     (at_lock_held_id),
       .free_count    (rq_free_count),
       .empty         (rq_empty)
   );
@@ -496,9 +508,15 @@ module gib_bank #(
       .lock_set         (lock_set),
       .sc_lock_hit      (sc_lock_hit),
       .at_t1_hold       (at_t1_hold),
+      .at_dw_valid      (at_dw_valid),
+      .at_dw_line       (at_dw_line),
+      .at_dw_dirty      (at_dw_dirty),
       .t3_req           (t3_req),
       .at_lk_hit        (at_lk_hit),
+      .at_lk_id         (at_lk_id),
       .at_lk_free       (at_lk_free),
+      .at_lk_free_t1    (at_lk_free_t1),
+      .at_t1_ok         (at_t1_ok),
       .at_legal         (at_legal),
       .at_fa_failed     (at_fa_failed),
       .at_fa_ready      (at_fa_ready),
@@ -731,6 +749,7 @@ module gib_bank #(
   // anywhere in the line (Interfaces, exclusive accesses in a line request)
   gib_atomic_unit #(
       .CFG              (CFG),
+      .LOCK_ENTRIES     (LockEntries),
       .EXCL_MATCH_ACCESS(1'b0)
   ) u_atomic (
       .clk         (clk),
@@ -741,7 +760,9 @@ module gib_bank #(
       .lk_is_atomic(t3_req.op == OP_ATOMIC),
       .lk_wdb_idx  (t3_req.wdb_idx),
       .lk_hit      (at_lk_hit),
+      .lk_hit_id   (at_lk_id),
       .lk_free     (at_lk_free),
+      .lk_free_t1  (at_lk_free_t1),
       .fa_failed   (at_fa_failed),
       .fa_ready    (at_fa_ready),
       .lk_set_en   (at_lk_set_en),
@@ -782,11 +803,16 @@ module gib_bank #(
       .ex_line     (da_data),
       .ex_wdata    (wdb_data),
       .t1_hold     (at_t1_hold),
+      .dw_valid    (at_dw_valid),
+      .dw_line     (at_dw_line),
+      .dw_dirty    (at_dw_dirty),
       .wr_en       (at_wr_en),
       .wr_set      (at_wr_set),
       .wr_way_oh   (at_wr_way_oh),
       .wr_data     (at_wr_data),
       .lock_release(at_lock_release),
+      .lock_rel_id (at_lock_rel_id),
+      .lock_held_id(at_lock_held_id),
       .busy        (at_busy)
   );
 
@@ -910,7 +936,7 @@ module gib_bank #(
 
   logic unused;
   // fq_overflow and da_ram_* are observed by the bound checkers
-  // at_lock_release: replays on a lock retry at once (WAIT_NONE), no wake is needed
+  // at_lock_release: the replay queue is woken per lock by at_lock_rel_id
   assign unused = ^{fq_overflow, da_ram_ce, da_ram_we, post_fill, at_lock_release};
 
 endmodule

@@ -9,8 +9,12 @@ package gib_bank_pkg;
   // Largest replay queue of any configuration (the bank checks CFG.replay_depth against it)
   localparam int unsigned MAX_REPLAY = 32;
   localparam int unsigned RQ_IDX_W = $clog2(MAX_REPLAY);
-  // Wait index: the widest of an MSHR, victim buffer or replay queue index
+  // Wait index: the widest of an MSHR, victim buffer, replay queue or lock identifier
   localparam int unsigned WAIT_IDX_W = RQ_IDX_W;
+  // Line locks of the atomics unit, by identifier {0, lock entry} or {1, atomic fetch table
+  // entry} (the fetch table has one entry per write data buffer entry)
+  localparam int unsigned LOCK_ID_W = gib_pkg::WDB_IDX_W + 1;
+  localparam int unsigned LOCK_IDS = 2 * gib_pkg::MAX_WDB;
   // Targets of one MSHR: the primary and up to four merged secondaries
   localparam int unsigned MAX_TGTS = 5;
   localparam int unsigned TGT_CNT_W = $clog2(MAX_TGTS + 1);
@@ -30,7 +34,8 @@ package gib_bank_pkg;
     SRC_FILL    = 3'd2,  // fill of an MSHR
     SRC_SCRUB   = 3'd3,  // write-back of a corrected or poisoned line (no response)
     SRC_REFETCH = 3'd4,  // read of a clean line with an uncorrectable word, way invalidated
-    SRC_MAINT   = 3'd5   // maintenance step pass (gib_bank_maint): a line or a set
+    SRC_MAINT   = 3'd5,  // maintenance step pass (gib_bank_maint): a line or a set
+    SRC_ATDIRTY = 3'd6   // dirty step of an AtomicCompare (atomics unit, in its write slot)
   } src_e;
 
   // Action decided at T3 and carried out at T4 (T4 may still turn it into a replay)
@@ -48,20 +53,22 @@ package gib_bank_pkg;
     ACT_SCRUB     = 4'd10,  // read-modify-write with no new data (scrub or poison)
     ACT_ATOMIC    = 4'd11,  // atomic hit under a line lock: read at T4, computed and written
                             // by the atomics unit after D2
-    ACT_MAINT     = 4'd12   // maintenance step: covered ways cleaned, invalidated or
+    ACT_MAINT     = 4'd12,  // maintenance step: covered ways cleaned, invalidated or
                             // initialised at T4, at most one line written back
+    ACT_AT_DIRTY  = 4'd13   // dirty step of a matching AtomicCompare: dirty bit set at T4
   } act_e;
 
   // Replay wait condition: the entry re-enters once it clears
-  typedef enum logic [2:0] {
-    WAIT_NONE     = 3'd0,  // retry at once (same-set or lock hazard)
-    WAIT_MSHR     = 3'd1,  // until MSHR wait_idx is released
-    WAIT_MSHR_ANY = 3'd2,  // until an MSHR (and a data slot) is free
-    WAIT_VB       = 3'd3,  // until victim entry wait_idx is freed (its write response)
-    WAIT_VB_ANY   = 3'd4,  // until a victim entry is free
-    WAIT_ENTRY    = 3'd5,  // until replay entry wait_idx (older, same line) leaves the queue
-    WAIT_RSP      = 3'd6,  // until the hit response buffers have room
-    WAIT_FILL     = 3'd7   // until any MSHR is released (a way reservation ends)
+  typedef enum logic [3:0] {
+    WAIT_NONE     = 4'd0,  // retry at once (same-set hazard, set lock of a refetch)
+    WAIT_MSHR     = 4'd1,  // until MSHR wait_idx is released
+    WAIT_MSHR_ANY = 4'd2,  // until an MSHR (and a data slot) is free
+    WAIT_VB       = 4'd3,  // until victim entry wait_idx is freed (its write response)
+    WAIT_VB_ANY   = 4'd4,  // until a victim entry is free
+    WAIT_ENTRY    = 4'd5,  // until replay entry wait_idx (older, same line) leaves the queue
+    WAIT_RSP      = 4'd6,  // until the hit response buffers have room
+    WAIT_FILL     = 4'd7,  // until any MSHR is released (a way reservation ends)
+    WAIT_LOCK     = 4'd8   // until line lock wait_idx (LOCK_ID_W bits) is released
   } wait_e;
 
   // Kind of a pending scrub operation

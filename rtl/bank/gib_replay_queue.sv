@@ -7,11 +7,14 @@
 //   (WAIT_ENTRY on that entry), so requests to one line leave in arrival order. A waiting entry
 //   becomes ready when its condition clears (MSHR or victim entry released, now or one cycle
 //   before, or already invalid; any MSHR or victim entry free; any MSHR released; response
-//   room; predecessor freed). A fill entering T1 (mshr_soon) releases its MSHR at its T4,
-//   three cycles later: it wakes the requests waiting for any MSHR at once, so that they
-//   reach T4 just after the release. Ready entries re-enter T1 oldest first (age matrix: the
-//   order in which entries were written as new entries); an issued entry stays allocated (in
-//   flight) until T4 frees or re-waits it, and keeps its age.
+//   room; predecessor freed; line lock released, now or one cycle before, or not held). A
+//   request that met an atomic's line lock waits for that lock (WAIT_LOCK with the lock's
+//   identifier) instead of retrying at once. A fill entering T1 (mshr_soon) releases its MSHR
+//   at its T4, three cycles later: it wakes the requests waiting for any MSHR at once, so that
+//   they reach T4 just after the release. Ready entries re-enter T1 oldest first (age matrix: the
+//   order in which entries were written as new entries; an atomic at the head is offered only
+//   while T1 admits one, atomic_ok); an issued entry stays allocated (in flight) until T4 frees
+//   or re-waits it, and keeps its age.
 // Latency: an entry written at T4 is ready at the earliest in the next cycle.
 // Handshakes: out_valid/out_ready (out_ready = T1 took the entry). The tag pipeline admits a
 //   new request only while free_count covers every request in flight without an entry.
@@ -42,6 +45,8 @@ module gib_replay_queue #(
     // Re-entry into T1
     output logic                                               out_valid,
     input  logic                                               out_ready,
+    // T1 admits an atomic in this cycle (else an atomic at the head is not offered)
+    input  logic                                               atomic_ok,
     output logic                [  gib_bank_pkg::RQ_IDX_W-1:0] out_idx,
     output gib_pkg::line_req_t                                 out_req,
     output gib_bank_pkg::src_e                                 out_src,
@@ -54,6 +59,8 @@ module gib_replay_queue #(
     input  logic                [    gib_pkg::MAX_VICTIMS-1:0] vb_valid,
     input  logic                                               vb_avail,
     input  logic                                               rsp_avail,
+    input  logic                [  gib_bank_pkg::LOCK_IDS-1:0] lock_release,
+    input  logic                [  gib_bank_pkg::LOCK_IDS-1:0] lock_held,
     // Status
     output logic                [    gib_bank_pkg::RQ_IDX_W:0] free_count,
     output logic                                               empty
@@ -64,7 +71,10 @@ module gib_replay_queue #(
   localparam int unsigned Depth = CFG.replay_depth;
   localparam int unsigned IdxW = $clog2(CFG.replay_depth);
 
-  if (!gib_pkg::cfg_check(CFG) || (CFG.replay_depth > MAX_REPLAY)) begin : g_cfg_check
+  if (!gib_pkg::cfg_check(
+          CFG
+      ) || (CFG.replay_depth > MAX_REPLAY) || (LOCK_ID_W > WAIT_IDX_W) ||
+          (LOCK_IDS > (1 << LOCK_ID_W))) begin : g_cfg_check
     $error("gib_replay_queue: illegal configuration");
   end
 
@@ -85,6 +95,7 @@ module gib_replay_queue #(
   logic [Depth-1:0][gib_pkg::LINE_ADDR_W-1:0] entry_line;
   logic [gib_pkg::MAX_MSHRS-1:0] mshr_release_q;
   logic [gib_pkg::MAX_VICTIMS-1:0] vb_free_q;
+  logic [LOCK_IDS-1:0] lock_release_q;
   logic [Depth-1:0] free_vec;
   logic [Depth-1:0] ready_vec;
   logic [Depth-1:0] alloc_oh;
@@ -105,9 +116,11 @@ module gib_replay_queue #(
     if (!rst_n) begin
       mshr_release_q <= '0;
       vb_free_q      <= '0;
+      lock_release_q <= '0;
     end else begin
       mshr_release_q <= mshr_release;
       vb_free_q      <= vb_free;
+      lock_release_q <= lock_release;
     end
   end
 
@@ -127,6 +140,11 @@ module gib_replay_queue #(
       WAIT_ENTRY: r = freed[IdxW'(i)];
       WAIT_RSP: r = rsp_avail;
       WAIT_FILL: r = (|mshr_release) || (|mshr_release_q) || (mshr_valid == '0) || mshr_soon;
+      // The T3 check saw the lock held in the cycle before this write: a release in that
+      // cycle is the kept pulse; a lock taken again since then is another line's
+      WAIT_LOCK:
+      r = lock_release[i[LOCK_ID_W-1:0]] || lock_release_q[i[LOCK_ID_W-1:0]] ||
+          !lock_held[i[LOCK_ID_W-1:0]];
       default: r = 1'b1;
     endcase
     return r;
@@ -178,13 +196,17 @@ module gib_replay_queue #(
       .onehot(cam_onehot)
   );
 
-  assign out_valid = issue_found;
-  assign out_idx   = RQ_IDX_W'(issue_idx);
-  assign out_req   = req_q[issue_idx];
-  assign out_src   = src_q[issue_idx];
-  assign cam_idx   = RQ_IDX_W'(cam_e);
-  assign new_idx   = wr_has_entry ? IdxW'(wr_idx) : alloc_idx;
-  assign free_e    = IdxW'(free_idx);
+  // The oldest ready entry is offered; an atomic only when T1 may admit one, so that it keeps
+  // its place ahead of younger entries and of new requests until the next slot that does
+  assign out_valid = issue_found && (atomic_ok || !(gib_bank_pkg::src_is_lookup(
+      src_q[issue_idx]
+  ) && req_q[issue_idx].op == gib_pkg::OP_ATOMIC));
+  assign out_idx = RQ_IDX_W'(issue_idx);
+  assign out_req = req_q[issue_idx];
+  assign out_src = src_q[issue_idx];
+  assign cam_idx = RQ_IDX_W'(cam_e);
+  assign new_idx = wr_has_entry ? IdxW'(wr_idx) : alloc_idx;
+  assign free_e = IdxW'(free_idx);
 
   always_comb begin
     entry_freed = '0;

@@ -142,9 +142,9 @@ module gib_tag_event #(
           pfe.access_time   = mf_t_alloc;
           pfe.latency       = s4_op.fill_lat;
         end
-        ACT_DROP:                                             perf.pf_dropped = is_pf;
-        ACT_NONE, ACT_REPLAY, ACT_RESP, ACT_SCRUB, ACT_MAINT: ;
-        default:                                              ;
+        ACT_DROP:                                                           perf.pf_dropped = is_pf;
+        ACT_NONE, ACT_REPLAY, ACT_RESP, ACT_SCRUB, ACT_MAINT, ACT_AT_DIRTY: ;
+        default:                                                            ;
       endcase
     end
   end

@@ -2,16 +2,16 @@
 //
 // Function: checks the line against the replay queue (a lookup without an entry that finds a
 //   waiting request to its line joins behind it, so per-line order is kept), selects the victim
-//   (partition-masked PLRU over the enabled ways not reserved by a pending fill; all enabled
-//   ways only when the partition has no enabled way), checks the resources of a miss (a free
-//   MSHR, above the demand reserve for a prefetch, and a data slot; an allowed way; a victim
-//   buffer entry for a dirty victim) and replays what lacks one (a prefetch is dropped). It
-//   then executes: tag writes (invalidations, hit write and atomic dirty bit, prefetched bit
-//   cleared on the first demand hit, victim removal, full-line write install, fill install),
-//   PLRU update, data RAM read address of the hit or victim way, MSHR allocation, merge and
-//   release, victim buffer allocation, replay queue write or free, and hands the operation to
-//   D1. An atomic that allocates (its line fetch) also writes its replay entry, waiting for
-//   that MSHR. It gives the exclusive monitor update of the final action (arm for an exclusive
+//   (partition-masked PLRU over the enabled ways not reserved by a pending fill; the ways on
+//   if none is enabled; all of those if the partition has none), checks the resources of a
+//   miss (a free MSHR, above the demand reserve for a prefetch, and a data slot; an allowed
+//   way; a victim buffer entry for a dirty victim) and replays what lacks one (a prefetch is
+//   dropped). It then executes: tag writes (invalidations, hit write and atomic dirty bit,
+//   prefetched bit cleared on the first demand hit, victim removal, full-line write and fill
+//   install), PLRU update, data RAM read address of the hit or victim way, MSHR allocation,
+//   merge and release, victim buffer allocation, replay queue write or free; hands it to D1.
+//   An atomic that allocates (its line fetch) writes its replay entry, waiting for that MSHR.
+//   It gives the exclusive monitor update of the final action (arm for an exclusive
 //   read that reads the line; disarm for a performed write or an atomic) and the release of a
 //   lock whose atomic replays here (at_cancel). A maintenance step pass cleans, invalidates or
 //   initialises its covered ways and reports its outcome to the step unit (mres).
@@ -150,6 +150,8 @@ module gib_tag_exec #(
 
   op_t               x;  // the operation after the T4 decisions
   logic   [Ways-1:0] en;
+  logic   [Ways-1:0] en_req;  // ways on, enabled and not shutting down
+  logic   [Ways-1:0] on_ok;  // ways on and not shutting down
   logic   [Ways-1:0] pmask;
   logic   [Ways-1:0] allow1;
   logic   [Ways-1:0] allow2;
@@ -188,7 +190,13 @@ module gib_tag_exec #(
   assign is_pf          = (s4_op.req.op == OP_PREFETCH);
   assign is_rd          = (s4_op.req.op == OP_READ) || (s4_op.req.op == OP_EXCL_READ);
   assign install        = !(is_rd && !s4_op.req.read_alloc);
-  assign en             = regs.way_enable[Ways-1:0] & way_live & ~shut_pend;
+  // Allocatable ways: on, enabled and not shutting down; when software has disabled every way
+  // that is on, the ways on and not shutting down (the last way is never shut down, so a miss
+  // always has a way). The partition mask is applied to that set, and dropped when it leaves
+  // no way.
+  assign on_ok          = way_live & ~shut_pend;
+  assign en_req         = regs.way_enable[Ways-1:0] & on_ok;
+  assign en             = (en_req != '0) ? en_req : on_ok;
   assign pmask          = regs.part_way_mask[s4_op.req.partition][Ways-1:0];
   assign allow1         = pmask & en & ~resv_ways;
   assign allow2         = en & ~resv_ways;
@@ -374,6 +382,10 @@ module gib_tag_exec #(
     for (int unsigned w = 0; w < Ways; w++) mf_way_oh[w] = (mf_way == WayW'(w));
   end
 
+  // An AtomicCompare's own pass does not dirty the line (its outcome is known at A2)
+  logic at_cmp4;
+  assign at_cmp4 = (x.act == ACT_ATOMIC) && (s4_op.req.atop == ATOP_COMPARE);
+
   // ---------------------------------------------------------------------------------------
   // Execution: tag writes, PLRU update, data read, MSHR and victim buffer actions
   // ---------------------------------------------------------------------------------------
@@ -424,8 +436,26 @@ module gib_tag_exec #(
           da_rd_en = !s4_op.req.full_line || x.act == ACT_ATOMIC;
           pl_upd_en = 1'b1;
           ta_wr_en[hit_idx] = 1'b1;
-          ta_wr_entry[hit_idx] = make_entry(entries[hit_idx][TagW-1:0], 1'b1, 1'b1, 1'b0,
-                                            entries[hit_idx][ELat+:TAG_LAT_W]);
+          // An AtomicCompare keeps the dirty bit: its dirty step sets it if the compare matches
+          ta_wr_entry[hit_idx] = make_entry(
+            entries[hit_idx][TagW-1:0],
+            1'b1,
+            entries[hit_idx][EDirty] || !at_cmp4,
+            1'b0,
+            entries[hit_idx][ELat+:TAG_LAT_W]
+          );
+          dirty_inc = !entries[hit_idx][EDirty] && !at_cmp4;
+        end
+        ACT_AT_DIRTY: begin
+          // The locked line's entry has not changed since this pass's tag read
+          ta_wr_en[hit_idx] = 1'b1;
+          ta_wr_entry[hit_idx] = make_entry(
+            entries[hit_idx][TagW-1:0],
+            1'b1,
+            1'b1,
+            entries[hit_idx][EPf],
+            entries[hit_idx][ELat+:TAG_LAT_W]
+          );
           dirty_inc = !entries[hit_idx][EDirty];
         end
         ACT_SCRUB: begin
@@ -535,7 +565,7 @@ module gib_tag_exec #(
         d1_op.set              = SET_IDX_W'(mf_set);
         d1_op.req.line_addr    = mf_line;
       end
-      ACT_NONE, ACT_REPLAY, ACT_DROP, ACT_MERGE, ACT_RESP: ;
+      ACT_NONE, ACT_REPLAY, ACT_DROP, ACT_MERGE, ACT_RESP, ACT_AT_DIRTY: ;
       default: ;
     endcase
     // An eviction's D2 read is of the victim: its ECC event names the victim's line

@@ -1,21 +1,21 @@
 // gib_tag_hazard: T3 of one bank's tag pipeline: hit way, hazard checks and the action.
 //
-// Function: selects the hit way (lowest hit way; a line is installed once) and checks, in
-//   this order: an older operation to the same set in T4, D1 or D2 that writes state (its
-//   tags are newer than this tag read), a lock on the set (a refetch in it is pending) or on
-//   the line (an atomic holds it: at_lk_hit), then for an exclusive write the monitor (not
-//   armed: answered OKAY without a write; armed: a write from here on) and for an atomic its
-//   legality and a failed fetch (answered SLVERR), then a match in the victim buffer (replay
-//   until that entry's write response), a hit (an atomic takes a lock entry: ACT_ATOMIC), a
-//   pending MSHR (merge as a secondary target while it is not filling and has room, else
-//   replay until its release; an atomic never merges), a full-line write miss, else a miss
-//   (allocation at T4). Response buffer and scrub queue room are counted with what T4-D2
-//   already hold. A prefetch never replays: any hazard or hit drops it. A fill and a scrub
-//   write the set (blk, sset); a scrub whose way no longer holds its line, or whose line is
-//   locked, is dropped. Parity errors and refetches invalidate ways at T4 whatever the action,
-//   unless the tag read is stale (an older pass to the set: the op replays instead). A
-//   maintenance step pass retries on a hazard or lock; a line step then waits for a pending
-//   MSHR or a victim entry of its line; else ACT_MAINT on its covered ways (blk if one changes).
+// Function: selects the hit way and checks, in this order: an older operation to the same set in
+//   T4, D1 or D2 that writes state, a lock on the set (a refetch in it is pending) or on the line
+//   (an atomic holds it: at_lk_hit; the replay waits for lock at_lk_id), then for an exclusive
+//   write the monitor (not armed: answered OKAY without a write; armed: a write from here on) and
+//   for an atomic its legality and a failed fetch (answered SLVERR), then a match in the victim
+//   buffer (replay until that entry's write response), a hit (an atomic takes a lock entry:
+//   ACT_ATOMIC), a pending MSHR (merge as a secondary target while it is not filling and has room,
+//   else replay until its release; an atomic never merges), a full-line write miss, else a miss
+//   (allocation at T4). Response and scrub queue room count what T4-D2 hold. A prefetch never
+//   replays: any hazard or hit drops it. A fill and a scrub write the set (blk, sset); a scrub
+//   whose way no longer holds its line, or whose line is locked, is dropped. Parity errors and
+//   refetches invalidate ways at T4 whatever the action, unless the tag read is stale (the op
+//   replays). A maintenance step pass retries on a hazard or lock; a line step then waits for a
+//   pending MSHR or a victim entry of its line; else ACT_MAINT on its covered ways (blk if one
+//   changes). An AtomicCompare's dirty step sets the dirty bit (ACT_AT_DIRTY) if its compare
+//   matched.
 // Latency: combinational from the T3 register and the same-cycle lookups (MSHR file, victim
 //   buffer, atomics unit); registered into T4 by gib_tag_pipe. Handshakes: none.
 module gib_tag_hazard #(
@@ -44,9 +44,11 @@ module gib_tag_hazard #(
     input logic lock_hit,
     // Atomics and exclusives unit: line lock, lock entry free, legality, failed fetch, monitor
     input logic at_lk_hit,
+    input logic [gib_bank_pkg::LOCK_ID_W-1:0] at_lk_id,
     input logic at_lk_free,
     input logic at_legal,
     input logic at_fa_failed,
+    input logic at_dw_dirty,
     input logic mx_armed,
     output logic at_lk_set_en,
     // MSHR file lookup
@@ -213,7 +215,9 @@ module gib_tag_hazard #(
   endfunction
 
   // Action of an atomic that found its line: a lock entry and room for its responses and for
-  // a scrub or refetch (an uncorrectable word found at D2)
+  // a scrub or refetch (an uncorrectable word found at D2). T1 admits an atomic only when it
+  // will find a lock entry here (gib_tag_select), so the retry on at_lk_free low is a guard
+  // that the bound checker shows is never taken.
   function automatic op_t decide_atomic(op_t o);
     op_t r;
     r = o;
@@ -316,9 +320,25 @@ module gib_tag_hazard #(
         d = decide_write(d, sset || at_lk_hit || !(|(hit_ways & s3_op.way_oh[Ways-1:0])));
       end else if (s3_op.src == SRC_MAINT) begin
         d = decide_maint(d);
+      end else if (s3_op.src == SRC_ATDIRTY) begin
+        // Dirty step of an AtomicCompare: never replays (its T4 takes the set as written by the
+        // passes since its tag read); the locked line is still in its way. A failed compare
+        // leaves the dirty bit as it was.
+        if (at_dw_dirty && hit_any) begin
+          d.act  = ACT_AT_DIRTY;
+          d.blk  = 1'b1;
+          d.sset = 1'b1;
+        end else begin
+          d.act = ACT_DROP;
+        end
       end else if (sset || lock) begin
-        // A prefetch never replays: any hazard drops it
+        // A prefetch never replays: any hazard drops it. A line locked by the atomics unit
+        // waits for that lock's release (at most the atomic's six cycles from T3 to A3, or
+        // until a fetched line's atomic has executed), also behind a stale tag read or a
+        // refetch's set lock, which the re-entry checks again; so the replay does not spin
+        // through T1 meanwhile. Otherwise a stale tag read or a set lock retries at once.
         if (is_pf) d.act = ACT_DROP;
+        else if (at_lk_hit) d = op_replay(d, WAIT_LOCK, at_lk_id);
         else d = op_replay(d, WAIT_NONE, '0);
       end else if (is_exw && !mx_armed && s3_op.src != SRC_REFETCH) begin
         // Not armed: answered OKAY, nothing written, monitor unchanged. A refetch was armed

@@ -9,7 +9,8 @@
 //   An op that writes tags at T4 leaves T1 idle in that cycle (blk); the bubble reaches T4
 //   three cycles later, where the op's data RAM write (D3) takes the data RAM port. The
 //   atomics unit answers the T3 queries (line lock, lock entry, legality, fetch state,
-//   monitor) of the T3 request, holds T1 in an atomic's write slot (at_t1_hold) and adds the
+//   monitor) of the T3 request, holds T1 in an atomic's write slot (at_t1_hold; an AtomicCompare
+//   puts its dirty step there, at_dw_valid) and adds the
 //   ways it protects to the ways a T4 victim selection may not take.
 // Latency: a request selected in cycle k (T1) is in T4 in cycle k+3 and in D1 in cycle k+4.
 //   init_busy is high from reset until the tag sweep has written every set.
@@ -141,9 +142,15 @@ module gib_tag_pipe #(
     // Atomics and exclusives unit: T1 hold, T3 queries and lock set, T4 victim exclusion,
     // lock cancel, atomic fetch and monitor update
     input logic at_t1_hold,
+    input logic at_dw_valid,
+    input logic [gib_pkg::LINE_ADDR_W-1:0] at_dw_line,
+    input logic at_dw_dirty,
     output gib_pkg::line_req_t t3_req,
     input logic at_lk_hit,
+    input logic [gib_bank_pkg::LOCK_ID_W-1:0] at_lk_id,
     input logic at_lk_free,
+    input logic at_lk_free_t1,
+    output logic at_t1_ok,
     input logic at_legal,
     input logic at_fa_failed,
     input logic at_fa_ready,
@@ -319,6 +326,10 @@ module gib_tag_pipe #(
   ) u_select (
       .init_busy    (init_busy),
       .hold         (at_t1_hold),
+      .at_free_t1   (at_lk_free_t1),
+      .at_ok        (at_t1_ok),
+      .dw_valid     (at_dw_valid),
+      .dw_line      (at_dw_line),
       .s2_op        (s2_q),
       .s3_op        (s3_q),
       .s4_op        (s4_q),
@@ -428,9 +439,11 @@ module gib_tag_pipe #(
       .sc_count    (sc_count),
       .lock_hit    (lock3),
       .at_lk_hit   (at_lk_hit),
+      .at_lk_id    (at_lk_id),
       .at_lk_free  (at_lk_free),
       .at_legal    (at_legal),
       .at_fa_failed(at_fa_failed),
+      .at_dw_dirty (at_dw_dirty),
       .mx_armed    (mx_armed),
       .at_lk_set_en(at_lk_set_en),
       .mt_op       (mt_op),
@@ -583,24 +596,29 @@ module gib_tag_pipe #(
     end
   end
 
+  // The forwarded words carry tag state (valid, dirty) into every tag write of their set and
+  // are reset with their valid bits: the selects above are by w1_v_q and w2_v_q, but a netlist
+  // started from unknown values would otherwise carry unknown set numbers and entries through
+  // the optimized select logic into the other ways of the first tag write after reset.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      w1_v_q <= 1'b0;
-      w2_v_q <= 1'b0;
+      w1_v_q    <= 1'b0;
+      w2_v_q    <= 1'b0;
+      w1_word_q <= '0;
+      w1_set_q  <= '0;
+      w2_word_q <= '0;
+      w2_set_q  <= '0;
     end else begin
       w1_v_q <= (ta_wr_en != '0) && !init_busy;
       w2_v_q <= w1_v_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ta_wr_en != '0) begin
-      w1_word_q <= w_word;
-      w1_set_q  <= ta_wr_set;
-    end
-    if (w1_v_q) begin
-      w2_word_q <= w1_word_q;
-      w2_set_q  <= w1_set_q;
+      if (ta_wr_en != '0) begin
+        w1_word_q <= w_word;
+        w1_set_q  <= ta_wr_set;
+      end
+      if (w1_v_q) begin
+        w2_word_q <= w1_word_q;
+        w2_set_q  <= w1_set_q;
+      end
     end
   end
 

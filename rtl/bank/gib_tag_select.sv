@@ -1,17 +1,18 @@
 // gib_tag_select: T1 input selection and admission of one bank's tag pipeline.
 //
 // Function: picks one operation a cycle by priority: fill, replay, scrub or refetch, maintenance
-//   step pass, new request, prefetch. Admission: a new request or a prefetch enters only while the
-//   replay queue has more free entries than the operations in flight that may still need one
-//   (lookups in T2-T4 that hold none, read hits and partial write hits in D1-D2, which may come
-//   back as refetches, and the scrub queue's entries), so every one of them, this one included, can
-//   still be put into the replay queue at T4. The scrub queue's refetches therefore enter without a
-//   further check. A fill enters only while the fill response buffer has an entry for it and for
-//   every fill in T2-T4 (each pushes its targets at T4). A fill needs no tag read; any other
-//   operation reads the set's tags in every way. T1 is idle while the tag sweep runs and in a cycle
-//   whose T4 operation writes tags (s4_blk), which leaves the bubble that reaches T4 three cycles
-//   later for that operation's D3 data write, and in the write slot of an atomic (hold), which
-//   leaves T4 free in its data RAM write cycle.
+//   step pass, new request, prefetch. A new request or a prefetch enters only while the replay
+//   queue has more free entries than the operations in flight that may still need one (lookups
+//   in T2-T4 without one, read hits and partial write hits in D1-D2, which may come back as
+//   refetches, the scrub queue's entries), so the scrub queue's refetches enter unchecked. A fill
+//   enters only while the fill response buffer has an entry for it and for every fill in T2-T4.
+//   A fill needs no tag read; any other operation reads the set's tags in every way. T1 is idle
+//   while the tag sweep runs, in a cycle whose T4 operation writes tags (s4_blk: the bubble for
+//   that operation's D3 data write) and in an atomic's write slot (hold: no data RAM read at T4
+//   in its RAM write cycle; an AtomicCompare's dirty step, dw_valid, takes that slot, tags only).
+//   An atomic (replayed, refetched or new) enters only with no atomic in T2 or T3 and a lock
+//   entry free at its T3 (at_free_t1; at_ok), so it never finds the lock entries taken at T3;
+//   else the replay queue withholds it, a refetch waits, and a new one waits (no prefetch).
 // Latency: combinational; the selected operation is registered into T2 by gib_tag_pipe.
 // Handshakes: *_pop is high in the cycle the source is taken (its valid was high).
 module gib_tag_select #(
@@ -23,6 +24,12 @@ module gib_tag_select #(
     // Control
     input  logic                                               init_busy,
     input  logic                                               hold,
+    // Atomics unit: a lock entry is free two cycles from now unless a lock is set meanwhile
+    input  logic                                               at_free_t1,
+    output logic                                               at_ok,
+    // Dirty step of an AtomicCompare, offered in its write slot (hold high)
+    input  logic                                               dw_valid,
+    input  logic                 [   gib_pkg::LINE_ADDR_W-1:0] dw_line,
     // Pipeline state: lookups in flight and the T4 tag write
     input  gib_bank_pkg::op_t                                  s2_op,
     input  gib_bank_pkg::op_t                                  s3_op,
@@ -108,6 +115,15 @@ module gib_tag_select #(
   assign admit    = 32'(rq_free_count) > 32'(need);
   assign t1_block = init_busy || hold || (s4_op.valid && s4_op.blk);
 
+  // An atomic lookup in T2 or T3 may set a lock in this cycle or the next, after which no lock
+  // is set for two cycles; the lock entries themselves free at fixed stages (at_free_t1). An
+  // atomic taken now while at_ok holds therefore finds a lock entry at its T3.
+  logic s2_atomic;
+  logic s3_atomic;
+  assign s2_atomic = s2_op.valid && src_is_lookup(s2_op.src) && (s2_op.req.op == OP_ATOMIC);
+  assign s3_atomic = s3_op.valid && src_is_lookup(s3_op.src) && (s3_op.req.op == OP_ATOMIC);
+  assign at_ok     = at_free_t1 && !s2_atomic && !s3_atomic;
+
   // Priority select: fill, replay, scrub or refetch, maintenance step, new request, prefetch
   always_comb begin
     t1     = '0;
@@ -117,7 +133,15 @@ module gib_tag_select #(
     nq_pop = 1'b0;
     pq_pop = 1'b0;
     mt_pop = 1'b0;
-    if (!t1_block) begin
+    if (dw_valid && !init_busy && !(s4_op.valid && s4_op.blk)) begin
+      // The write slot of an AtomicCompare carries its dirty step (a tag read and, at T4, the
+      // tag write of a matching compare); T4 is empty in this cycle (the atomic's own tag write
+      // bubble is three cycles before), so the tag RAM has one access
+      t1.valid         = 1'b1;
+      t1.src           = SRC_ATDIRTY;
+      t1.req.op        = OP_ATOMIC;
+      t1.req.line_addr = dw_line;
+    end else if (!t1_block) begin
       if (fq_valid && fill_room) begin
         fq_pop           = 1'b1;
         t1.valid         = 1'b1;
@@ -133,7 +157,7 @@ module gib_tag_select #(
         t1.req       = rq_req;
         t1.has_entry = 1'b1;
         t1.rq_idx    = rq_idx;
-      end else if (sc_valid) begin
+      end else if (sc_valid && (at_ok || sc_kind == SCRUB_REWRITE || sc_req.op != OP_ATOMIC)) begin
         // A refetch's replay entry was counted in need while it waited
         sc_pop    = 1'b1;
         t1.valid  = 1'b1;
@@ -147,12 +171,12 @@ module gib_tag_select #(
         t1.src           = SRC_MAINT;
         t1.req.line_addr = mt_line;
         t1.way_oh        = mt_cov;
-      end else if (nq_valid && admit) begin
+      end else if (nq_valid && admit && (at_ok || nq_req.op != OP_ATOMIC)) begin
         nq_pop   = 1'b1;
         t1.valid = 1'b1;
         t1.src   = SRC_NEW;
         t1.req   = nq_req;
-      end else if (pq_valid && admit) begin
+      end else if (pq_valid && admit && !nq_valid) begin
         pq_pop   = 1'b1;
         t1.valid = 1'b1;
         t1.src   = SRC_PF;

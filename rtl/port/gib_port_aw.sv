@@ -118,7 +118,9 @@ module gib_port_aw #(
   assign is_load   = (s_awatop[5:4] == ATOP_TYPE_LOAD);
   assign is_swap   = (s_awatop == ATOP_SWAP);
   assign is_cmp    = (s_awatop == ATOP_COMPARE);
-  assign has_rdata = is_load || is_swap || is_cmp;
+  // Read data for every atomic of type 1x: AtomicLoad, AtomicSwap, AtomicCompare and the reserved
+  // encodings of type 11, whose master expects R beats as for a swap (answered SLVERR).
+  assign has_rdata = s_awatop[5];
   assign tb6       = 6'(total_bytes);
   assign vb6       = is_cmp ? (tb6 >> 1) : tb6;
   // Interfaces, decision (legal atomics): a one-beat AtomicCompare is INCR; one of several

@@ -9,7 +9,8 @@
 //   the fill response buffer has room, replay, scrub or refetch, new request, prefetch); a
 //   fill is taken only with room in the fill response buffer for it and the fills in T2-T4;
 //   T1 is idle during the tag sweep, in a cycle whose T4 operation writes tags and in an
-//   atomic's write slot (hold); the tag RAMs are never read and written in one cycle.
+//   atomic's write slot (hold), except for an AtomicCompare's dirty step, which is taken in its
+//   write slot whenever offered; the tag RAMs are never read and written in one cycle.
 // Latency, handshakes: observes only.
 module gib_tag_pipe_chk #(
     parameter string         CONFIG = "datacenter_nvme",
@@ -19,6 +20,7 @@ module gib_tag_pipe_chk #(
     input logic                                         rst_n,
     input logic                                         init_busy,
     input logic                                         hold,
+    input logic                                         dw_valid,
     input gib_bank_pkg::op_t                            t1,
     input gib_bank_pkg::op_t                            s4,
     input logic              [gib_bank_pkg::RQ_IDX_W:0] rq_free_count,
@@ -104,8 +106,21 @@ module gib_tag_pipe_chk #(
   else $error("gib_tag_pipe_chk: fill taken without room in the fill response buffer");
 
   a_blocked_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) blocked |-> !t1.valid)
+  assert property (@(posedge clk) disable iff (!rst_n) blocked |->
+      !t1.valid || t1.src == SRC_ATDIRTY)
   else $error("gib_tag_pipe_chk: T1 took an operation in a blocked cycle");
+
+  // The dirty step of an AtomicCompare comes only in its write slot and is never refused (its
+  // dirty bit would be lost); its T4 neighbour writes no tags
+  a_dirty_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (t1.valid && t1.src == SRC_ATDIRTY) == dw_valid)
+  else $error("gib_tag_pipe_chk: dirty step not taken, or taken without being offered");
+
+  a_dirty_step_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) dw_valid |->
+      hold && !init_busy && !(s4.valid && s4.blk))
+  else $error("gib_tag_pipe_chk: dirty step offered outside a free write slot");
 
   a_tag_port :
   assert property (@(posedge clk) disable iff (!rst_n) !(ta_rd_en && (ta_wr_en != '0)))
@@ -126,6 +141,7 @@ bind gib_tag_pipe gib_tag_pipe_chk #(
     .rst_n        (rst_n),
     .init_busy    (init_busy),
     .hold         (at_t1_hold),
+    .dw_valid     (at_dw_valid),
     .t1           (t1),
     .s4           (s4_q),
     .rq_free_count(rq_free_count),

@@ -178,13 +178,14 @@ module gib_port_chk #(
   logic                      aw_id_bad_q;
   logic                      atom_id_bad_q;
 
-  assign aw_fire = s_awvalid && s_awready;
-  assign ar_fire = s_arvalid && s_arready;
+  assign aw_fire    = s_awvalid && s_awready;
+  assign ar_fire    = s_arvalid && s_arready;
   assign rlast_fire = s_rvalid && s_rready && s_rlast;
-  assign b_fire = s_bvalid && s_bready;
-  assign aw_atomic = (s_awatop != '0);
-  // AtomicLoad, AtomicSwap and AtomicCompare return read data (Interfaces, AWATOP encoding)
-  assign aw_rdata = (s_awatop[5:4] == 2'b10) || (s_awatop == 6'b110000) || (s_awatop == 6'b110001);
+  assign b_fire     = s_bvalid && s_bready;
+  assign aw_atomic  = (s_awatop != '0);
+  // AtomicLoad, AtomicSwap, AtomicCompare and the reserved encodings of type 11 return read
+  // data (Port, Decision (atomics that return data))
+  assign aw_rdata   = s_awatop[5];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -8,7 +8,10 @@
 //   line is read back. Then an atomic that misses (it allocates an MSHR without target data and
 //   executes first after the fill), an atomic behind a pending read miss of its line (it holds
 //   until the fill is written), and an atomic to a dirty line whose victim waits in the victim
-//   buffer for its write response (it holds until then). Then random traffic with atomics mixed
+//   buffer for its write response (it holds until then). Then the dirty state after a compare
+//   (the reference decides whether it writes): a mismatching AtomicCompare on a clean line, then
+//   the line evicted by misses to its set: no writeback, and a later read misses; a matching
+//   one, evicted: one writeback, of the swapped line. Then random traffic with atomics mixed
 //   among reads and writes on a few lines of one set, with random backpressure.
 // Latency, handshakes: sink ready held high in the directed part.
 class gib_bank_test_atomic extends gib_bank_test;
@@ -81,6 +84,7 @@ class gib_bank_test_atomic extends gib_bank_test;
     end
     foreach (las[i]) do_req(mk_read(las[i]));
     holds();
+    compare_dirty();
     mixed();
     finish();
   endtask
@@ -141,6 +145,58 @@ class gib_bank_test_atomic extends gib_bank_test;
     drain();
     env.mem.wbd_lat_min = 10;
     env.mem.wbd_lat_max = 80;
+  endtask
+
+  // Misses to the set of la (fresh lines) until la has been evicted: returns the reads sent
+  task evict(logic [33:0] la, int unsigned set);
+    for (int k = 0; k < 2 * int'(cfg.ways) + 4; k++) do_req(mk_read(fresh_line(set)));
+    drain();
+  endtask
+
+  // A compare on a clean resident line, its line then evicted: the reference gives whether the
+  // compare writes (dirties) the line, and the image a writeback must carry
+  task compare_dirty();
+    for (int m = 0; m < 2; m++) begin
+      logic           [ 33:0] la;
+      logic           [511:0] img;
+      int unsigned            set;
+      int unsigned            s;
+      int unsigned            off;
+      int unsigned            wb0;
+      int unsigned            miss0;
+      bit                     wb_seen;
+      gib_bank_tb_req         r;
+      set = rnd_set();
+      la  = fresh_line(set);
+      do_req(mk_read(la));
+      expect_true($sformatf("line 0x%09h clean in the reference after its read", la),
+                  !env.ref_m.get(la).maybe_dirty());
+      s   = cfg.urange(1, 5);
+      off = rnd_off(1 << s);
+      one(la, gib_pkg::ATOP_COMPARE, s, off, m == 1);
+      expect_eq($sformatf("reference: compare %s writes line 0x%09h", m ? "match" : "mismatch", la),
+                int'(env.ref_m.get(la).maybe_dirty()), m);
+      img     = env.ref_m.get(la).cur;
+      wb0     = env.ref_m.get(la).n_wb;
+      wb_seen = env.mem.t_wb_of.exists(la);
+      miss0   = env.mem.misses_of(la);
+      evict(la, set);
+      r = mk_read(la);
+      do_req(r);
+      expect_eq($sformatf("line 0x%09h read again after the misses to its set (evicted)", la),
+                int'(env.mem.misses_of(la)), int'(miss0) + 1);
+      if (m == 0) begin
+        expect_true($sformatf("no writeback of clean line 0x%09h after a failed compare", la),
+                    env.ref_m.get(la).n_wb == wb0 && !wb_seen && !env.mem.t_wb_of.exists(la));
+      end else begin
+        expect_eq($sformatf("writebacks of line 0x%09h after a matching compare", la),
+                  int'(env.ref_m.get(la).n_wb), int'(wb0) + 1);
+        expect_true($sformatf("writeback of line 0x%09h carries the swapped line", la),
+                    env.mem.read_image(la) == img);
+      end
+      expect_true($sformatf("line 0x%09h read back as the reference after its eviction", la),
+                  r.done());
+    end
   endtask
 
   // Random traffic with atomics on a few lines of one set

@@ -101,9 +101,10 @@ class gib_port_tb_model;
     return t.atop == 6'b110001;
   endfunction
 
-  // An atomic that returns read data (Load, Swap, Compare)
+  // An atomic that returns read data: AWATOP[5] set (Load, Swap, Compare, and the reserved
+  // encodings of type 11, answered SLVERR on R: Port, Decision (atomics that return data))
   function bit atomic_reads(gib_port_tb_txn t);
-    return (atop_type(t) == 2) || (t.atop == 6'b110000) || (t.atop == 6'b110001);
+    return t.atop[5];
   endfunction
 
   // Legal atomics (Interfaces: decision, legal atomics)
@@ -278,7 +279,10 @@ class gib_port_tb_model;
     outb = nb * (t.len + 1);
     inb  = is_compare(t) ? outb / 2 : outb;
     if (inb < 1) inb = 1;
-    nbeats      = (inb > cfg.bus_bytes) ? int'(inb / cfg.bus_bytes) : 1;
+    nbeats = (inb > cfg.bus_bytes) ? int'(inb / cfg.bus_bytes) : 1;
+    // An illegal atomic: AWLEN + 1 beats, half of them for an AtomicCompare of several beats
+    // (the same count as above for every legal atomic)
+    if (line_idx < 0) nbeats = (is_compare(t) && t.len != 0) ? (t.len + 1) / 2 : t.len + 1;
     t.n_rbeats  = nbeats;
     t.beat_line = new[nbeats];
     t.beat_off  = new[nbeats];
