@@ -6,9 +6,9 @@ Integration
    :depth: 2
 
 This chapter is for the SoC integrator: the top level ``gib_l2c_top`` (``rtl/top/``), its
-flat ports, clocks and resets, how to select a configuration, which outputs are tied to
-fixed values because their units are not built yet, the file lists, and how to run lint,
-tests, elaboration and synthesis. The signal-by-signal table of the top is in
+flat ports, clocks and resets, how to select a configuration, the power and Q-channel
+behaviour seen at the pins, the file lists, and how to run lint, tests, elaboration and
+synthesis. The signal-by-signal table of the top is in
 :doc:`interfaces` (Top-level flat port list); the clock domains and crossings are in
 :doc:`architecture` (Clock and reset domains).
 
@@ -162,8 +162,8 @@ Clocks and resets
      - As ``rst_n``, in the ``pclk`` domain.
    * - ``test_en``
      - static
-     - Forces every clock gate open for scan. With no clock gate built yet it has no
-       function.
+     - Forces every clock gate open for scan (the scan input of each bank's and the
+       prefetcher's ``gib_clock_gate``).
 
 ``rst_n`` and ``presetn`` are asserted together at power-on (:doc:`architecture`, Clock
 and reset domains). After the release of ``rst_n`` every bank sweeps its tags to invalid,
@@ -173,46 +173,56 @@ left reset (below). Every crossing between the two clocks goes through the synch
 cells in ``rtl/common``; the timing constraints group the clocks as asynchronous and
 time no path between them.
 
-Units not built yet and tied outputs
-------------------------------------
+Power and Q-channel
+-------------------
 
-The prefetcher (``gib_prefetch``), the maintenance engine (``gib_maint_engine``) and the
-register block (``gib_regs``) are in the top. The power and quiesce controller
-(``gib_pwr_ctrl``, ``rtl/pwr/``) is built and tested on its own (:doc:`power`) but not yet
-wired into the top; the connections it would drive are tied to the values below.
+Every unit is in the top: the prefetcher (``gib_prefetch``), the maintenance engine
+(``gib_maint_engine``), the power and quiesce controller (``gib_pwr_ctrl``) and the
+register block (``gib_regs``); no output is tied to a fixed value. The controller
+(:doc:`power`) gates the clock of each bank and of the prefetcher (``clk`` through one
+``gib_clock_gate`` each, the same edges; paths between gated and ungated units are
+ordinary synchronous paths), puts the banks' RAMs in retention on quiesce and, when
+enabled, on long idle, powers the ways that maintenance has not shut down, and drives the
+device side of the Q-channel (AMBA Low Power Interface Specification, Q-channel):
 
-.. list-table:: Top-level outputs with fixed or reduced behaviour
+.. list-table:: Q-channel at the pins
    :header-rows: 1
-   :widths: 16 24 60
+   :widths: 16 84
 
    * - Output
-     - Value
-     - Meaning for the integrator
+     - Behaviour
    * - ``qacceptn``
-     - register, low in reset
-     - Rises once the synchronised ``qreqn`` is high and every bank has finished its reset
-       tag sweep (Q_EXIT to Q_RUN), then never falls: a quiescence request is never
-       accepted, since accepting without draining the cache would lose dirty lines. If
-       ``qreqn`` is low when reset is released the device stays in Q_STOPPED, with the
-       slave ports held, until ``qreqn`` rises.
+     - Register, low in reset. Out of reset the device is in Q_STOPPED; with ``qreqn``
+       high it moves to Q_EXIT and raises ``qacceptn`` (Q_RUN) once every bank has
+       finished its reset tag sweep (``sets_per_bank`` cycles: main 256, smallest 64). If
+       ``qreqn`` is low when reset is released the device stays in Q_STOPPED, with the slave
+       ports held, until ``qreqn`` rises. In Q_RUN, ``qreqn`` low makes the cache hold its
+       slave ports (``s_arready``, ``s_awready`` low), drain every accepted transaction,
+       optionally clean every dirty line (``Q_POLICY.CLEAN_FIRST``), close every clock gate
+       and put the RAMs in retention; ``qacceptn`` then falls (Q_STOPPED), 8 to 9 ``clk``
+       cycles after ``qreqn`` on an idle cache with no clean (requirement: 64). ``qreqn``
+       high again ends retention and, after the wake time ``RET_CTRL.RET_WAKE_CYCLES``,
+       raises ``qacceptn`` (Q_RUN).
    * - ``qdeny``
-     - register, low in reset
-     - In Q_RUN, rises three ``clk`` edges after ``qreqn`` falls (two synchronizer
-       stages and the output register: Q_DENIED) and falls three edges after ``qreqn``
-       rises again (Q_CONTINUE, back to Q_RUN). Every quiescence request is denied.
+     - Register, low in reset. Rises only with ``Q_POLICY.DENY_PENDING`` set, when an AR or
+       AW waits at a slave port while the cache drains for a quiescence request
+       (Q_DENIED; the cache runs normally), and falls after ``qreqn`` rises again
+       (Q_CONTINUE, then Q_RUN). With the reset value 0 no request is denied: an AR or AW
+       that arrives during the drain waits, held, until after the exit.
    * - ``qactive``
-     - 1
-     - The cache always reports activity, so a power controller that follows it never
-       requests quiescence.
+     - High while any slave port has an AR or AW waiting (unregistered, from ``s_arvalid``
+       and ``s_awvalid``, so it rises while ``clk`` is stopped) or has work in flight, or
+       any bank, the prefetcher or the maintenance engine is busy (registered); high from
+       reset through the tag sweep.
 
-Inside the top, the power and quiesce controller's outputs to the built units are tied as
-follows: bank RAMs powered and never in retention, every way's RAMs powered (a way shut
-down by maintenance is taken out of use in the banks, but its RAMs stay powered); no
-clock gate, so every bank and the prefetcher run on ``clk``; the ports are held while any
-bank sweeps its tags and while ``qacceptn`` is low (reset, Q_EXIT, Q_STOPPED); the
-maintenance engine gets no hold and no quiesce clean request. A denied request does not
-hold the ports. The register block's Q_STATE reads Q_RUN once ``qacceptn`` is high and
-Q_EXIT before.
+In Q_STOPPED the SoC may stop ``clk``; it must keep the RAM supply (retention) unless
+``Q_POLICY.CLEAN_FIRST`` was set, since dirty lines are kept in the retained arrays
+otherwise. ``qreqn`` is asynchronous and synchronised inside (two ``clk`` stages); the
+path from ``s_arvalid`` and ``s_awvalid`` to ``qactive`` is an input-to-output path to be
+constrained by the integrator. Reset values of the power controls (:doc:`registers`):
+clock gating on (``CG_CTRL.CG_ENABLE`` = 1, a gate closes after 8 idle cycles), long-idle
+retention off (``RET_CTRL.RET_ENABLE`` = 0), no clean and no deny on quiesce
+(``Q_POLICY`` = 0). The register block's ``PWR_STATUS.Q_STATE`` shows the device state.
 
 File lists and defines
 ----------------------
@@ -232,6 +242,7 @@ repository root, in dependency order):
    rtl/mem/gib_mem.f          memory interface
    rtl/prefetch/gib_prefetch.f  prefetcher
    rtl/regs/gib_regs.f        register block
+   rtl/pwr/gib_pwr.f          power and quiesce controller
    rtl/maint/gib_maint.f      maintenance engine
    rtl/top/gib_top.f          gib_l2c_top
 
@@ -269,7 +280,10 @@ line per check and a summary, and fails if any check failed or could not run.
        main configuration takes about 7 minutes and 8 GB of memory.
    * - ``make synth [CONFIG=name]``
      - OpenROAD flow synthesis on ASAP7 (default the main configuration), then static
-       timing at the slow and fast corners and a summary.
+       timing at the slow and fast corners and a summary (cells, flops, area and RAM
+       macros per unit; worst setup and hold slack and the ten worst paths per corner).
+       The units are kept as blocks and mapped in parallel jobs of whole modules
+       (``GIB_ABC_JOBS``, default ``NUM_CORES``).
    * - ``make pnr``
      - The smallest configuration through the whole layout flow, with timing at both
        corners of the routed result.

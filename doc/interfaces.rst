@@ -116,7 +116,7 @@ Interface summary
      - power controller (``ctrl``)
      - port (``port``)
      - levels
-     - hold, busy, wake
+     - hold, busy, inflight, wake
    * - ``gib_cfg_if``
      - register block (``regblk``)
      - every unit (``unit``)
@@ -876,16 +876,30 @@ Power, port side: ``gib_pwr_port_if``
      - port
      - An AR or AW is waiting at the port, or an accepted transaction has not sent its
        last R beat or its B.
+   * - ``inflight``
+     - 1
+     - port
+     - An accepted transaction has not sent its last R beat or its B: ``busy`` without
+       the waiting AR and AW. From registers only.
    * - ``wake``
      - 4
      - port
      - Bit *b*: early wake for bank *b*, raised from the port's bank decode.
 
-**Decision (wake timing).** ``wake`` is combinational from the port's bank decode of the
-request it is splitting and is high in cycle 1 of the hit budget at the latest (the cycle
-after the AR or AW handshake), and stays high while flits for that bank are waiting in the
-port. The controller's gate enable is combinational in ``wake``, so the bank's clock runs
-from the end of cycle 1, two edges before the flit reaches the bank in cycle 3.
+**Decision (wake timing).** ``wake`` comes from the port's registers only (the bank decode
+of the request it is splitting, its candidate and request registers) and is high in cycle
+1 of the hit budget at the latest (the cycle after the AR or AW handshake), and stays high
+while flits for that bank are waiting in the port. The controller registers it (it opens
+the gate from the cycle after ``wake``), so the bank's clock runs from the end of cycle 2,
+one edge before the flit reaches the bank in cycle 3 (:doc:`power`, Early wake and the
+latency budget).
+
+**Decision (inflight).** ``inflight`` is high from the cycle after an AR or AW handshake
+until the cycle of the transaction's last R beat or its B handshake (for an atomic with
+read data, until both), and low in every other cycle, including the cycle of a handshake
+when nothing else is open: it is an OR of register outputs, with no path from the AXI
+inputs. The controller's quiesce drain waits for it, not for ``busy``, so an AR or AW that
+a master keeps waiting while the ports are held does not prevent the accept.
 
 Configuration: ``gib_cfg_if``
 -----------------------------
@@ -1080,7 +1094,7 @@ configuration. ``DW`` = ``CFG.port_data_w``, ``MW`` = ``CFG.mem_data_w``.
    gib_line_req_if.src   req_o       // line requests to the request crossbar
    gib_rd_ret_if.dst     rd_ret_i    // read returns (ready held high)
    gib_wr_done_if.dst    wr_done_i   // write done (ready held high)
-   gib_pwr_port_if.port  pwr         // hold, busy, early wake
+   gib_pwr_port_if.port  pwr         // hold, busy, inflight, early wake
 
 Timing: AR handshake in cycle 0 to ``req_o.valid`` in cycle 2 at the latest, from a
 register; ``rd_ret_i.valid`` in cycle *k* to ``s_rvalid`` in cycle *k* + 1 for the burst at
@@ -1552,13 +1566,17 @@ signals are packed arrays indexed by port: ``s_awid[NP-1:0][7:0]`` is port *p*'s
      - in
      - 1
      - asynchronous; synchronised into ``clk``
-   * - ``qacceptn``, ``qdeny``, ``qactive``
+   * - ``qacceptn``, ``qdeny``
      - out
      - 1
-     - Q-channel device side
+     - Q-channel device side, registers of the power and quiesce controller
+   * - ``qactive``
+     - out
+     - 1
+     - Q-channel device side: a register OR the unregistered ``s_arvalid`` and
+       ``s_awvalid`` of every port (:doc:`power`, QACTIVE)
 
-Units not yet built are absent from the top level (no empty modules); the outputs they
-would drive are tied to safe values listed in the README and the known-issues list.
+Every unit is in the top level; no output is tied to a fixed value.
 
 Common cells
 ------------

@@ -602,14 +602,14 @@ gib_pkg::cfg_by_name(CONFIG))``:
 ``NB`` = ``CFG.num_banks``, ``NP`` = ``CFG.num_ports``. ``port_pwr[p].hold`` =
 ``hold_q`` OR NOT ``qacceptn_q`` OR (OR of every bank's ``init_busy``): the ports are held
 by the sequencer, whenever QACCEPTn is low (reset, Q_STOPPED, Q_EXIT), and while any bank
-sweeps its tags (as the tie-off of the top does today). The elaboration check refuses a
+sweeps its tags. The elaboration check refuses a
 configuration that ``gib_pkg::cfg_check`` refuses.
 
-Integration plan
-----------------
+Integration in the top
+----------------------
 
-What the lead wires in ``gib_l2c_top`` (replacing the present Q-channel tie-off, the
-``pwr_bank`` retain and way power tie-offs and the ``pwr_port`` hold tie-off):
+``gib_l2c_top`` instantiates one ``gib_pwr_ctrl #(.CFG(CFG))`` as ``u_pwr`` and runs the
+units on these clocks:
 
 .. list-table::
    :header-rows: 1
@@ -628,47 +628,57 @@ What the lead wires in ``gib_l2c_top`` (replacing the present Q-channel tie-off,
 
 Connections:
 
-- ``bank_pwr`` = the existing ``pwr_bank[NB]`` array (the banks' ``pwr`` and the register
-  block's ``pwr_mon``); ``port_pwr`` = ``pwr_port[NP]``; ``bank_req`` = ``bank_req[NB]``;
+- ``bank_pwr`` = the ``pwr_bank[NB]`` array (the banks' ``pwr`` and the register block's
+  ``pwr_mon``); ``port_pwr`` = ``pwr_port[NP]``; ``bank_req`` = ``bank_req[NB]``;
   ``maint`` = ``maint[NB]``; ``pf_req`` = ``pf_req``; ``pf_event`` = ``pf_event[NB]``;
-  ``pf_idle`` = the prefetcher's ``idle``; ``cfg`` = ``cfg``; ``test_en`` = the top input.
+  ``pf_idle`` = the prefetcher's ``idle``; ``cfg`` = ``cfg``; ``test_en`` = the top input
+  (every gate open for scan).
 - ``port_req_waiting[p]`` = ``s_arvalid[p] | s_awvalid[p]`` (top inputs).
-- ``port_inflight[p]``: new output of ``gib_port`` (below). Until the port has it, tie it
-  to ``pwr_port[p].busy``: correct, but then a master that keeps an AR or AW waiting
-  during a quiesce request with ``q_deny_pending`` clear prevents the accept (QREQn cannot
-  be withdrawn before an answer), so that case needs the new output.
+- ``port_inflight[p]`` = ``pwr_port[p].inflight``, the port's accepted transactions
+  (:doc:`interfaces`, Power, port side): a master that keeps an AR or AW waiting during a
+  quiescence request with ``q_deny_pending`` clear does not prevent the accept; the
+  request stays waiting, held, until the exit.
 - ``maint_cmd_valid`` = the register block's ``maint_cmd_valid``; ``maint_busy``,
-  ``way_off``, ``q_clean_done`` from ``gib_maint``, ``maint_hold`` and ``q_clean_req`` to
-  it. Until the engine exists: ``maint_busy`` = 0, ``way_off`` = 0, ``q_clean_done`` =
-  ``q_clean_req`` (the clean then does nothing: with ``q_clean_first`` set a dirty bank is
-  never clean and the quiesce would repeat the clean forever, so ``q_clean_first`` must
-  stay clear until the engine is in), and the register block's ``maint_way_off`` =
-  ``way_off``.
+  ``way_off`` and ``q_clean_done`` from ``gib_maint_engine``, ``maint_hold`` and
+  ``q_clean_req`` to it; the engine's ``way_pwr_on`` = ``pwr_bank[0].way_power_en`` (the
+  same value reaches every bank); the register block's ``maint_way_off`` = ``way_off``.
 - ``qreqn``, ``qacceptn``, ``qdeny``, ``qactive`` = the top's Q-channel pins; ``q_state``
-  to the register block's ``q_state``. The top's own QREQn synchronizer and QACCEPTn and
-  QDENY registers are removed.
-
+  to the register block's ``q_state`` (``PWR_STATUS.Q_STATE``).
 - File lists: ``rtl/pwr/gib_pwr.f`` after ``rtl/regs/gib_regs.f`` (the controller uses
-  ``gib_regs_pkg::q_state_e``) in every list that builds the top; the checkers of
-  ``dv/assert/pwr/`` are already picked up by the top testbench's wildcard.
+  ``gib_regs_pkg::q_state_e``) in every list that builds the top (lint, elaboration, the
+  top-level tests, synthesis and the gate-level test); the checkers of ``dv/assert/pwr/``
+  are bound by module name and run in every top-level test.
 
-What the other units must provide:
+Reset values of the configuration (:doc:`registers`): ``cg_enable`` = 1 with
+``cg_idle_cycles`` = 8, so the banks and the prefetcher are clock-gated from reset;
+``ret_enable`` = 0 (no long-idle retention), ``ret_wake_cycles`` = 16, ``ret_idle_cycles``
+= 4096; ``q_clean_first`` = 0 and ``q_deny_pending`` = 0 (a quiescence request keeps the
+dirty lines in retention and is never denied).
 
-- **Port.** ``inflight``: ``busy`` without its ``s_arvalid`` and ``s_awvalid`` terms (AR
-  or AW FIFO entry, burst being split or collected, candidate, request register, read
-  ordering table entry until RLAST, busy slot, write transaction, B waiting), registered,
-  high from the cycle after an AR or AW handshake. The clean form is a new field
-  ``inflight`` of ``gib_pwr_port_if`` (port output); until that interface change, a flat
-  output. ``wake`` as specified (from registers, cycle 1). ``hold`` obeyed in the cycle it
-  is high.
-- **Bank.** ``idle`` and ``clean`` registered as today; ``idle`` also low while a
-  maintenance operation runs (when the bank accepts them); every valid, credit and pulse
-  output low while idle (Decision (quiet outputs)); no free-running state that changes
-  while idle (a gated bank gets no edge). The bank already provides ``clean`` (dirty-line
-  count zero, kept in ``gib_bank_evt``).
+What the other units provide:
+
+- **Port.** ``inflight`` (``gib_pwr_port_if``): ``busy`` without its ``s_arvalid`` and
+  ``s_awvalid`` terms (AR or AW FIFO entry, burst being split or collected, candidate,
+  request register, read ordering table entry until RLAST, busy slot, write transaction,
+  B waiting), an OR of register outputs, high from the cycle after an AR or AW handshake
+  to the cycle of the last R beat or the B handshake (checker ``gib_port_pwr_chk``).
+  ``wake`` from registers, from cycle 1. ``hold`` obeyed in the cycle it is high
+  (``s_arready`` and ``s_awready`` are ANDed with NOT ``hold``).
+- **Bank.** ``idle`` and ``clean`` registered; ``idle`` is also low while a maintenance
+  operation runs (one of its terms is the step unit's busy, high from the cycle after the
+  bank takes the operation to its ``done_valid``; the request itself is a direct wake);
+  every valid, credit and pulse output is low while idle (Decision (quiet outputs of a
+  gated unit)): each is either counted in ``idle`` (queues, MSHRs, victim buffer, response
+  buffers, event queues, the performance pulse stages) or a one-cycle pulse of the cycle
+  before. The bank keeps no free-running state: its timestamps (MSHR issue time, T4 access
+  time) come from the top's ``now`` counter, and no scrub or refresh runs while idle.
+  ``retain`` reaches every RAM wrapper of the bank (tag, data, MSHR data, write data and
+  response buffers) and ``way_power_en`` the power control of the data RAMs of each way
+  (the tag RAM, shared by every way, is powered while any way is).
 - **Prefetcher.** ``idle`` registered and low while a request is presented, an event is
-  arriving or any work is queued; counter pulses low while idle.
-- **Register block.** Nothing new: ``q_state`` input, ``pwr_mon`` as today.
+  arriving or any work is queued; counter pulses low while idle; its throttle epoch
+  counter advances on ``pf_gclk`` edges only.
+- **Register block.** ``q_state`` input, ``pwr_mon`` (``init_busy`` of every bank).
 
 Timing
 ------
@@ -710,8 +720,11 @@ Bound checkers in ``dv/assert/pwr/``:
 Limitations
 -----------
 
-- The whole-cache clean and way shutdown depend on the maintenance engine, which is not
-  built; with the interim ties above ``q_clean_first`` must stay clear.
-- Until the port provides ``inflight``, see the interim tie above.
 - A quiescence request during a long stream of prefetches waits for the prefetch queue to
   drain into the banks: the controller has no way to cancel queued prefetches.
+- ``qactive`` has a combinational path from the top's ``s_arvalid`` and ``s_awvalid``
+  inputs (so that it rises while ``clk`` is stopped); the integrator constrains it as an
+  input-to-output path.
+- While a bank's gate is closed its configuration inputs are not sampled: the bank reads
+  ``way_enable`` and ``part_way_mask`` combinationally at T4, so a change takes effect with
+  the first flit after the wake, as it does on an ungated clock.

@@ -1248,11 +1248,10 @@ Connections at the top level
 In ``gib_l2c_top`` the block replaces the APB tie-off and the constant configuration:
 ``presetn`` takes the ``pclk`` reset synchronizer's output and ``rst_n`` the ``clk``
 one; ``bank_err``, ``mem_err``, ``perf`` and ``pwr_mon`` take the interface arrays that
-the banks and the memory interface already drive. Until the maintenance engine, power
-controller and prefetcher exist, their inputs are tied: ``maint_cmd_ready`` 1,
-``maint_done`` 0 (so a started command stays busy), ``maint_done_error`` and
-``maint_done_write`` 0, ``maint_way_off`` 0, ``q_state`` Q_RUN once ``qacceptn`` is high
-(else Q_EXIT), and the five prefetch pulses 0.
+the banks and the memory interface already drive. The maintenance engine drives
+``maint_cmd_ready``, ``maint_done``, ``maint_done_error``, ``maint_done_write`` and
+``maint_way_off``; the power and quiesce controller drives ``q_state`` (its Q-channel state
+register, :doc:`power`); the prefetcher drives the five prefetch pulses.
 
 What is checked
 ---------------

@@ -5,3 +5,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/bank/gib_replay_queue.sv" -match "*funct
 // Way power enables are declared for the largest way count of any configuration; a configuration
 // with fewer ways reads only its own low bits.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gib_pwr_bank_if.sv" -match "*'way_power_en'*"
+// Early wake bits are declared for the largest bank count of any configuration; the power
+// controller of a configuration with fewer banks reads only its own low bits.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gib_pwr_port_if.sv" -match "*'wake'*"

@@ -9,7 +9,8 @@
 //   cycle k -> s_rvalid in cycle k+1; last write done in cycle k -> s_bvalid in cycle k+2.
 // Handshakes: AXI valid/ready on every channel; req_o valid/ready (flit, and wdata beside a
 //   flit with write data, held until taken); rd_ret_i and wr_done_i ready high at all times;
-//   pwr.hold holds ARREADY and AWREADY low.
+//   pwr.hold holds ARREADY and AWREADY low in the cycle it is high; pwr.inflight and pwr.wake
+//   from registers.
 // Ordering: one line request per line touched (FIXED: per beat; a FIXED exclusive: one), slots
 //   allocated in AR and AW order. W before its AW waits (WREADY low). An atomic needs an ID
 //   unused on both channels, and an AR or AW with that ID waits until it finishes. Unsupported
@@ -409,9 +410,10 @@ module gib_port #(
   assign req_o.wdata = req_wdata_q;
 
   // ---------------------------------------------------------------------------------------
-  // Power: busy and early wake
+  // Power: busy, inflight and early wake
   // ---------------------------------------------------------------------------------------
   logic [MAX_BANKS-1:0] req_wake;
+  logic                 inflight;
 
   always_comb begin
     req_wake = '0;
@@ -423,8 +425,14 @@ module gib_port #(
   logic unused_inputs;
   assign unused_inputs = ^{s_awcache, s_awprot, s_arprot, s_wlast, arb_idx};
 
-  assign pwr.wake = ar_wake | aw_wake | wcol_wake | req_wake;
-  assign pwr.busy = s_arvalid || s_awvalid || ar_busy || rob_busy || aw_busy || wcol_busy ||
-      btrk_busy || req_valid_q;
+  // Every inflight term is a register output (FIFO occupancy, ordering table entries, slots,
+  // candidate and request registers, B register): no path from the AXI inputs. An AR or AW
+  // taken at an edge has its FIFO entry and ordering table entry from that edge, so inflight is
+  // high from the cycle after the handshake; the ordering table entry is freed by the last R
+  // beat or the B handshake.
+  assign inflight      = ar_busy || rob_busy || aw_busy || wcol_busy || btrk_busy || req_valid_q;
+  assign pwr.inflight  = inflight;
+  assign pwr.wake      = ar_wake | aw_wake | wcol_wake | req_wake;
+  assign pwr.busy      = s_arvalid || s_awvalid || inflight;
 
 endmodule

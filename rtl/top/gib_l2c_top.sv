@@ -3,14 +3,15 @@
 // Function: CFG = gib_pkg::cfg_by_name(CONFIG). Reset synchronizers for rst_n (clk) and presetn
 //   (pclk); a free-running 16-bit cycle counter `now`; CFG.num_ports gib_port, gib_req_xbar,
 //   CFG.num_banks gib_bank, gib_rsp_xbar, gib_mem_if, the prefetcher gib_prefetch, the
-//   maintenance engine gib_maint_engine and the register block gib_regs (APB4 in pclk,
-//   configuration out; error, performance and prefetch events and maintenance status in),
-//   joined by arrays of interfaces.
-// The power and quiesce controller is not wired yet; its outputs are tied (doc: Integration):
-//   no gating or retention, every way's RAMs powered, ports held during the tag sweep and
-//   outside Q_RUN; QACCEPTn rises after the sweep and never falls, every quiescence request
-//   is denied, qactive = 1.
-// Latency: see the units; read hit 10 cycles from AR handshake to first R beat.
+//   maintenance engine gib_maint_engine, the power and quiesce controller gib_pwr_ctrl and the
+//   register block gib_regs (APB4 in pclk, configuration out; error, performance and prefetch
+//   events, maintenance and power status in), joined by arrays of interfaces.
+// Clocks: bank b runs on the controller's gated clock bank_gclk[b], the prefetcher on pf_gclk
+//   (same edges as clk through one gib_clock_gate each, open in reset and with test_en); every
+//   other unit on clk. The controller drives the Q-channel pins, holds the ports and the
+//   maintenance engine, puts the banks' RAMs in retention and powers their ways.
+// Latency: see the units; read hit 10 cycles from AR handshake to first R beat, also from a
+//   closed bank gate (the port's early wake opens it).
 // Handshakes: AXI4 valid/ready on every slave and master channel; APB4 with wait states (the
 //   access crosses into clk and back); Q-channel four-phase per the AMBA Low Power Interface
 //   rules.
@@ -188,7 +189,6 @@ module gib_l2c_top #(
   gib_cfg_if cfg ();
 
   logic                      [                  NB-1:0] vb_high_water;
-  logic                      [                  NB-1:0] bank_init_busy;
   // Maintenance command from the register block to the maintenance engine
   logic                                                 regs_maint_cmd_valid;
   gib_pkg::maint_op_e                                   regs_maint_cmd_op;
@@ -198,12 +198,14 @@ module gib_l2c_top #(
   logic                      [ gib_pkg::BANK_IDX_W-1:0] regs_maint_cmd_bank;
   logic                      [  gib_pkg::SET_IDX_W-1:0] regs_maint_cmd_set;
   logic                      [  gib_pkg::WAY_IDX_W-1:0] regs_maint_cmd_way;
-  // Q-channel (see the tie-off below)
-  logic                                                 qreqn_sync;
-  logic                                                 qacceptn_d;
-  logic                                                 qacceptn_q;
-  logic                                                 qdeny_d;
-  logic                                                 qdeny_q;
+  // Power and quiesce controller
+  logic                      [                  NB-1:0] bank_gclk;
+  logic                                                 pf_gclk;
+  logic                      [                  NP-1:0] port_inflight;
+  logic                      [                  NP-1:0] port_req_waiting;
+  logic                                                 maint_hold;
+  logic                                                 q_clean_req;
+  gib_regs_pkg::q_state_e                               q_state;
 
   // ---------------------------------------------------------------------------------------
   // Slave ports
@@ -279,7 +281,7 @@ module gib_l2c_top #(
         .CFG       (CFG),
         .BANK_INDEX(b)
     ) u_bank (
-        .clk          (clk),
+        .clk          (bank_gclk[b]),
         .rst_n        (rst_n_core),
         .now          (now_q),
         .req_i        (bank_req[b]),
@@ -359,7 +361,7 @@ module gib_l2c_top #(
 
   // ---------------------------------------------------------------------------------------
   // Prefetcher: the banks' prefetch events in, prefetch requests to the request crossbar.
-  // Its clock gate comes with the power and quiesce controller; until then it runs on clk.
+  // It runs on its gated clock; its throttle epochs count the cycles in which it runs.
   // ---------------------------------------------------------------------------------------
   logic                                         pf_idle;
   logic             [                      1:0] pf_throttle_level;
@@ -386,7 +388,7 @@ module gib_l2c_top #(
   gib_prefetch #(
       .CFG(CFG)
   ) u_prefetch (
-      .clk             (clk),
+      .clk             (pf_gclk),
       .rst_n           (rst_n_core),
       .pf_event_i      (pf_event),
       .pf_req_o        (pf_req),
@@ -415,25 +417,12 @@ module gib_l2c_top #(
   logic unused_pf_trace;
   assign unused_pf_trace = ^{pf_trc_ev_taken, pf_trc_trig_valid, pf_trc_trig_level,
                              pf_trc_cand_valid, pf_trc_cand, pf_trc_cand_dest, pf_trc_buf_move,
-                             pf_idle, pf_throttle_level, pf_cnt_issued, pf_cnt_useful,
+                             pf_throttle_level, pf_cnt_issued, pf_cnt_useful,
                              pf_cnt_useless, pf_cnt_dropped, pf_cnt_buf_overflow};
 
   // ---------------------------------------------------------------------------------------
-  // Absent units: safe tie-offs
-  // ---------------------------------------------------------------------------------------
-
-
-  // Per bank, until the power and quiesce controller exists: RAMs powered (a way shut down
-  // by maintenance is off in the bank but its RAMs stay powered) and not in retention.
-  for (genvar b = 0; b < NB; b++) begin : g_bank_tie
-    assign pwr_bank[b].retain       = 1'b0;
-    assign pwr_bank[b].way_power_en = '1;
-    assign bank_init_busy[b]        = pwr_bank[b].init_busy;
-  end
-
-  // ---------------------------------------------------------------------------------------
-  // Maintenance engine: commands from the register block, operations to every bank. Until the
-  // power and quiesce controller exists: no hold, no quiesce clean, every way powered.
+  // Maintenance engine: commands from the register block, operations to every bank; held by
+  // the power controller, which also asks it for the quiesce clean.
   // ---------------------------------------------------------------------------------------
   logic                         maint_cmd_ready;
   logic                         maint_done;
@@ -462,37 +451,59 @@ module gib_l2c_top #(
       .done_error  (maint_done_error),
       .done_write  (maint_done_write),
       .busy        (maint_busy),
-      .maint_hold  (1'b0),
-      .q_clean_req (1'b0),
+      .maint_hold  (maint_hold),
+      .q_clean_req (q_clean_req),
       .q_clean_done(maint_q_clean_done),
       .way_off     (maint_way_off),
       .way_pwr_on  (pwr_bank[0].way_power_en)
   );
 
-  logic unused_maint_status;
-  assign unused_maint_status = ^{maint_busy, maint_q_clean_done};
-
-
-  // Power controller: hold the ports' AR/AW acceptance while any bank initialises its tags and
-  // while the Q-channel is not in Q_RUN (in reset, Q_EXIT or Q_STOPPED the controller may stop
-  // the clock). A denied request does not hold the ports.
-  for (genvar p = 0; p < NP; p++) begin : g_port_tie
-    logic [MAX_BANKS:0] unused_pwr_port;
-    assign pwr_port[p].hold = (|bank_init_busy) || !qacceptn_q;
-    assign unused_pwr_port  = {pwr_port[p].busy, pwr_port[p].wake};
+  // ---------------------------------------------------------------------------------------
+  // Power and quiesce controller (clk): bank and prefetcher clock gates, retention, way power
+  // (the same to every bank), port and maintenance hold, Q-channel. A request waiting at a
+  // port (s_arvalid or s_awvalid) raises QACTIVE without a clock and, with q_deny_pending,
+  // denies a quiescence request; a port's inflight counts only accepted transactions.
+  // ---------------------------------------------------------------------------------------
+  for (genvar p = 0; p < NP; p++) begin : g_port_pwr
+    assign port_inflight[p]    = pwr_port[p].inflight;
+    assign port_req_waiting[p] = s_arvalid[p] || s_awvalid[p];
   end
 
-  // No clock gates yet: test_en has no function.
-  logic unused_test_en;
-  assign unused_test_en = test_en;
+  gib_pwr_ctrl #(
+      .CFG(CFG)
+  ) u_pwr (
+      .clk             (clk),
+      .rst_n           (rst_n_core),
+      .test_en         (test_en),
+      .bank_pwr        (pwr_bank),
+      .port_pwr        (pwr_port),
+      .port_inflight   (port_inflight),
+      .port_req_waiting(port_req_waiting),
+      .bank_req        (bank_req),
+      .maint           (maint),
+      .pf_req          (pf_req),
+      .pf_event        (pf_event),
+      .pf_idle         (pf_idle),
+      .bank_gclk       (bank_gclk),
+      .pf_gclk         (pf_gclk),
+      .cfg             (cfg),
+      .way_off         (maint_way_off),
+      .maint_cmd_valid (regs_maint_cmd_valid),
+      .maint_busy      (maint_busy),
+      .maint_hold      (maint_hold),
+      .q_clean_req     (q_clean_req),
+      .q_clean_done    (maint_q_clean_done),
+      .qreqn           (qreqn),
+      .qacceptn        (qacceptn),
+      .qdeny           (qdeny),
+      .qactive         (qactive),
+      .q_state         (q_state)
+  );
 
   // ---------------------------------------------------------------------------------------
   // Register block: APB4 in pclk, register file in clk; configuration to every unit, error,
   // performance and prefetch events in; maintenance commands to the engine.
   // ---------------------------------------------------------------------------------------
-  gib_regs_pkg::q_state_e q_state;  // until the power controller exists: from qacceptn
-  assign q_state = qacceptn_q ? gib_regs_pkg::QS_RUN : gib_regs_pkg::QS_EXIT;
-
   gib_regs #(
       .CFG(CFG)
   ) u_regs (
@@ -536,43 +547,5 @@ module gib_l2c_top #(
       .maint_done_write(maint_done_write),
       .maint_way_off   (maint_way_off)
   );
-
-  // Q-channel without a power controller (AMBA Low Power Interface Specification, Q-channel):
-  // QACCEPTn and QDENY come from registers and are low in reset. Reset is left in Q_EXIT (QREQn
-  // high) or Q_STOPPED (QREQn low); QACCEPTn rises, to Q_RUN, only once QREQn is seen high and
-  // every bank has finished its reset tag sweep. The sweep lasts CFG.sets_per_bank cycles, far
-  // longer than the synchronizer, so its reset value 1 is replaced by the sampled QREQn before
-  // QACCEPTn can rise.
-  // Accepting a request without draining would be unsafe, so QACCEPTn never falls: in Q_RUN a
-  // low QREQn raises QDENY (Q_DENIED) and a high QREQn lowers it again (Q_CONTINUE to Q_RUN).
-  // QDENY rises only with QACCEPTn high, and QACCEPTn rises only with QDENY low.
-  gib_sync_2ff #(
-      .WIDTH      (1),
-      .RESET_VALUE(1'b1)
-  ) u_qreqn_sync (
-      .clk  (clk),
-      .rst_n(rst_n_core),
-      .d    (qreqn),
-      .q    (qreqn_sync)
-  );
-
-  // Q_EXIT -> Q_RUN once QREQn is high, no denial is pending and the tag sweep is done
-  assign qacceptn_d = qacceptn_q || (qreqn_sync && !qdeny_q && !(|bank_init_busy));
-  // Q_RUN -> Q_DENIED on QREQn low; Q_DENIED -> Q_CONTINUE -> Q_RUN on QREQn high
-  assign qdeny_d    = qacceptn_q && !qreqn_sync;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n_core) begin
-      qacceptn_q <= 1'b0;
-      qdeny_q    <= 1'b0;
-    end else begin
-      qacceptn_q <= qacceptn_d;
-      qdeny_q    <= qdeny_d;
-    end
-  end
-
-  assign qacceptn = qacceptn_q;
-  assign qdeny    = qdeny_q;
-  assign qactive  = 1'b1;
 
 endmodule

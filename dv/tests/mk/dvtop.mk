@@ -3,8 +3,8 @@
 # scoreboard, environment, tests) and every bound checker under dv/assert/.
 DVTOP_FILES := rtl/pkg/gib_pkg.f rtl/if/gib_if.f rtl/common/gib_common_a.f \
     rtl/common/gib_common_b.f rtl/port/gib_port.f rtl/xbar/gib_xbar.f rtl/bank/gib_bank.f \
-    rtl/mem/gib_mem.f rtl/prefetch/gib_prefetch.f rtl/regs/gib_regs.f rtl/maint/gib_maint.f \
-    rtl/top/gib_top.f dv/top/gib_tb_top.f \
+    rtl/mem/gib_mem.f rtl/prefetch/gib_prefetch.f rtl/regs/gib_regs.f rtl/pwr/gib_pwr.f \
+    rtl/maint/gib_maint.f rtl/top/gib_top.f dv/top/gib_tb_top.f \
     $(sort $(wildcard dv/assert/*/*.sv))
 
 TESTS += top_smoke
