@@ -187,13 +187,28 @@ Top-level tests
      - partly: ``top_maint_clean*`` (range clean: each dirty line in the range written once,
        none outside, a second clean writes nothing), ``top_maint_inval*`` (range
        clean-invalidate, whole-cache clean, invalidate of dirty lines discards them),
-       ``top_maint_traffic*`` (operations under random traffic); set and way, way shutdown
-       and power-up at the top planned (the engine's unit tests cover them)
+       ``top_maint_traffic*`` (operations under random traffic), ``top_maint_setway*``
+       (clean, invalidate, clean-invalidate by set and way under traffic: a directed line
+       alone in a reserved way, memory image, WROTE, later hits and misses, the discarded
+       dirty data adopted by the reference model), ``top_maint_whole*`` (whole-cache
+       clean and clean-invalidate under traffic, invalidate under read traffic, and the
+       sweep's throughput against the Maintenance engine chapter), ``top_maint_way*`` (way
+       shutdown and power-up under traffic, allocations and installs observed by the
+       bank probe ``gib_tb_maint_cov``, the partition fallback, the refused shutdown of the
+       last way on, no-op way commands), ``top_maint_way_noen*`` (every way that is on
+       disabled: misses allocate into the ways on, the fallback of the Maintenance engine
+       chapter)
    * - ``tb_top_power``
      - Clock gating and wake, retention, Q-channel accept, deny and every state
      - both
-     - planned at the top level (``top_tieoff``, ``top_tieoff_client`` check only the tied
-       Q-channel); the controller's unit tests pass (``pwr_*``), it is not wired in yet
+     - registered (``dv/tests/mk/dvtop_pwr.mk``): ``top_perf_clock_gate*`` (gate closing of
+       every bank and the prefetcher at three settings, gating off), ``top_perf_qaccept*``
+       (accept on a clean idle cache with both policies, QACTIVE, stopped state, exit),
+       ``top_qch_deny*`` (denial with requests waiting, accept with nothing waiting, accept
+       with requests held), ``top_qch_traffic*`` (repeated quiesce under random traffic with
+       both policies, reset values; ``_ret``: gating, long-idle retention, wake time 7),
+       ``top_retention*`` (long-idle entry, wake time of the first read and write, data kept);
+       all pass; the controller's unit tests pass (``pwr_*``)
    * - ``tb_top_apb``
      - Register access through the clock crossing, reset values, error logs,
        interrupt status, enable and raw, counters
@@ -207,8 +222,9 @@ Top-level tests
    * - ``tb_top_race_*``
      - The six races below, one test each
      - both
-     - partly: the history-ring race (``top_pf_race``, ``top_pf_race_client``); the others
-       planned
+     - partly: the history-ring race (``top_pf_race``, ``top_pf_race_client``), QREQn
+       against a fill and a dirty eviction (``top_qch_race``, ``top_qch_race_client``); the
+       others planned
    * - ``tb_top_prefetch``
      - Prefetch with partitions (prefetch fills only in the partition's ways), with the
        no-prefetch hint (no training, no trigger) and with ways masked; data through the
@@ -237,10 +253,24 @@ Top-level tests
        1.000 lines a cycle that the design held before the write data buffer
      - main
      - passes: ``top_perf_wr_bw``
+   * - ``tb_top_perf_atomic``
+     - Atomic throughput: AtomicStore ADD and AtomicLoad from every port to resident lines of
+       bank 0 (one set each); atomics performed at the bank (bound probe, D2 with
+       ``ex_exec``) per backlog cycle, a cycle in which at least one atomic waits to start in
+       the bank (input queue, replay queue, or T1 to T3 up to the T3 that takes its lock), while
+       every port streams: at least one per four cycles; the end-to-end rates (performed
+       atomics and port completions per cycle) printed, not checked; every response and
+       returned value against the reference model, lines read back
+     - both
+     - passes: ``top_perf_atomic``, ``top_perf_atomic_client`` (0.2500 per backlog cycle in
+       both; every atomic performed at its first T3 pass)
    * - ``tb_top_perf_power``
-     - Power timing
-     - main
-     - planned
+     - Power timing; read hit latency from a gated bank
+     - main (also run in the smallest configuration)
+     - passes: ``top_perf_clock_gate`` (9 cycles, every bank and the prefetcher),
+       ``top_perf_qaccept`` (8 cycles, both policies), ``top_perf_hit_latency_gated``
+       (10 cycles, every port and bank from a closed gate), and the ``_client`` runs of the
+       first two
    * - ``tb_top_perf_prefetch``
      - Prefetch benefit and accuracy on the four-core kernel (dv/tests/cases/)
      - main
@@ -337,23 +367,38 @@ Features and cover points
    * - Maintenance
      - ``tb_top_maint``
      - operation x scope; range of one line, within a bank, across banks; clean and dirty
-       lines; under traffic; done with error and with write
-     - planned
+       lines; under traffic; done with error and with write; whole-cache clean of a clean
+       cache (each bank at most ``sets_per_bank`` + 8 cycles) and of a dirty cache (last W
+       beat at most max(``sets_per_bank``, dirty lines x ``cfg_mem_beats``) + 20 cycles
+       after the command)
+     - partly: every operation x scope but done with error at the top
+       (``top_maint_*``); throughput measured by ``top_maint_whole``: main 264 cycles a
+       bank for 256 sets (0.970 sets a cycle), 4,096 dirty lines written at 31.95 bytes a
+       cycle against the W peak of 32
    * - Way shutdown and power-up
      - ``tb_top_maint``, ``tb_top_power``
      - shutdown with pending fill into the way; power-up sweep; allocation after
        power-up; all ways but one shut down
-     - planned
+     - reached: ``top_maint_way*``, ``top_maint_race_pfway*`` (pending prefetch and demand
+       fills into the way, counted by ``gib_tb_maint_cov``); with every way that is on
+       disabled, ``top_maint_way_noen*``
    * - Clock gating and retention
      - ``tb_top_power``, ``tb_top_perf_power``
      - gate and ungate of every bank; each wake cause; retention enter and exit;
        prefetcher gate
-     - planned
+     - partly: gate closing of every bank and the prefetcher, gating off, early wake on a
+       read hit (``top_perf_clock_gate*``, ``top_perf_hit_latency_gated``); long-idle entry
+       and exit by a read and a write (``top_retention*``, ``top_qch_traffic_ret*``); no bank
+       clock edge in retention or the wake time (probe counters, checked); the other wake
+       causes (maintenance request, prefetch flit) planned
    * - Q-channel
      - ``tb_top_power``
      - every state and legal transition; accept clean and dirty, each ``q_clean_first``
        value; deny with a pending request; reset in Q_STOPPED and in Q_RUN
-     - planned
+     - partly: Q_RUN, Q_REQUEST, Q_STOPPED, Q_EXIT, Q_DENIED, Q_CONTINUE reached with the
+       LPI rules checked by the agent; accept clean and dirty with both policies; deny with
+       a pending request (``top_perf_qaccept*``, ``top_qch_deny*``, ``top_qch_traffic*``,
+       ``top_qch_race*``); reset in Q_STOPPED (``top_tieoff*``); reset during quiesce planned
    * - Prefetcher
      - ``tb_top_perf_prefetch``, ``tb_top_random``
      - each event kind; event dropped; issue MRU, LRU, none; buffer full with MRU and LRU
@@ -387,7 +432,8 @@ Performance tests
        gating on, retention off); one AR; cycles from the AR handshake cycle to the
        first cycle with ``s_rvalid`` high; repeated for every port and every bank
      - at most 10 cycles
-     - planned
+     - passes: ``top_perf_hit_latency_gated`` (10 cycles; the bank's closed gate before
+       each AR checked by the probe ``gib_tb_pwr_probe``), ``top_perf_hit_latency``
    * - Hit bandwidth
      - Ports 0 to 3 issue 64-byte line reads (``ARLEN`` 3, 128-bit) to preloaded lines
        spread over all banks, at least four outstanding per port, ``RREADY`` high; R
@@ -401,11 +447,13 @@ Performance tests
      - at least 24 bytes a cycle
      - planned
    * - Power timing
-     - (a) Cycles from the first idle cycle of a bank to its gate enable low, default
-       settings; (b) clean idle cache: cycles of ``clk`` from ``qreqn`` low to
-       ``qacceptn`` low, both ``q_clean_first`` values
+     - (a) Cycles from a unit's last activity (last cycle with its registered ``idle`` low)
+       to the first cycle without an edge of its gated clock, seen by the probe
+       ``gib_tb_pwr_probe`` on the unit's clock input, default settings, every bank and the
+       prefetcher; (b) clean idle cache: cycles of ``clk`` from the first cycle with
+       ``qreqn`` low to the first with ``qacceptn`` low, both ``q_clean_first`` values
      - (a) at most 16; (b) at most 64
-     - planned
+     - passes: ``top_perf_clock_gate`` (a: 9 cycles), ``top_perf_qaccept`` (b: 8 cycles)
    * - Prefetch benefit
      - The project's kernel: four cores (ports 0 to 3) stride with different PC-local
        deltas over shared 4 KiB pages; run with ``pf_enable`` 0 and 1, same seed; demand
@@ -433,26 +481,39 @@ reference model, and a cover point marks that the window was hit.
        and moves a dirty victim to the victim buffer; the memory model delays both the
        fill and the writeback's B; ``qreqn`` falls at each cycle of that window.
        Checks: ``qacceptn`` only after the fill is written and the B returned, both
-       ``q_clean_first`` values, no lost line after exit (read back)
-     - planned
+       ``q_clean_first`` values, no lost line after exit (read back). Done so far: three
+       points of the window per policy (0, 125 and 250 cycles into a 500-cycle hold), not
+       every cycle. Cover point ``race_hits`` of ``gib_tb_pwr_cov`` (a falling edge of
+       ``qreqn`` while a memory read and a memory write of two lines of one bank and set are
+       outstanding), required non-zero by the test
+     - reached: ``top_qch_race``, ``top_qch_race_client``
    * - Range clean-invalidate against a write merging into a pending MSHR in the range
      - A read miss to line X with long memory latency; a write to X merges into its
        MSHR; the clean-invalidate of a range holding X is started over APB before and
        after the merge, at each cycle of the window. Checks: after done, X is not in the
-       cache (a later read misses) and memory holds the write
-     - planned
+       cache (a later read misses) and memory holds the write. Done: twelve write offsets,
+       30 cycles apart, across a 500-cycle fill; the bank probe ``gib_tb_maint_cov`` counts
+       a line step meeting an MSHR that holds a merged write and a write merging into the
+       MSHR a line step waits for, each required non-zero
+     - reached: ``top_maint_race_merge``, ``top_maint_race_merge_client``
    * - AtomicCompare to a line whose victim is still in the buffer
      - Make X dirty, evict it by misses to its set, delay its writeback B; send an
        AtomicCompare (match and mismatch, both halves) to X while the entry waits.
        Checks: the atomic waits for the B, then fetches X; returned old value and final
        value
-     - planned
+     - reached: ``top_atomic_miss*`` (cover point checked; one matching compare, lower
+       half)
    * - A prefetch fill landing in a way being shut down
      - Restrict a partition to way W; train a stride so the prefetcher issues into a set
        of that partition; with long memory latency start the shutdown of W while the
        prefetch MSHR holds W. Checks: the shutdown waits for the fill, then invalidates
-       the line (useless event), the way powers down, no later hit in W
-     - planned
+       the line, the way powers down, no later hit in W. The Maintenance engine chapter
+       sends no prefetch event for a line invalidated by maintenance, so no useless event
+       is checked. Done: the shutdown started during the stream or after it at swept
+       points; ``gib_tb_maint_cov`` counts prefetch fills installed in W between a bank
+       taking the shutdown and its done (required non-zero), and checks no allocation into
+       W after the shutdown is taken and no install after its done
+     - reached: ``top_maint_race_pfway``, ``top_maint_race_pfway_client``
    * - The history ring overwriting an entry the trainer walks
      - Smallest configuration (32 entries): one PC with a long chain, then a burst of
        events from other contexts faster than the trainer, so the ring wraps onto the
@@ -471,40 +532,121 @@ reference model, and a cover point marks that the window was hit.
 Formal proofs
 -------------
 
-Each property is proved with SymbiYosys on the unit's control block (Yosys reads
-immediate assertions or one-expression clocked assertions) and also written as concurrent
-SVA in the bound checker, which runs in every Verilator test.
+``make formal`` (``dv/formal/formal.mk``) runs SymbiYosys on a harness per block
+(``dv/formal/gib_fv_*.sv`` with its ``.sby``): the real RTL of the block, free inputs
+constrained by assumptions to what the surrounding units may do, and properties written as
+clocked assertions of one expression (the form Yosys reads). Each proof is by k-induction
+(engine smtbmc with yices), strengthened where needed by invariants that are themselves
+proved (shadow state equal to the block's own counters, queue contents). A proof passes
+only with ``DONE (PASS)`` for every task; a failed or undecided proof, a missing tool or a
+time-out fails the target. The same harnesses, with the same assertions and assumptions as
+concurrent SVA, run in Verilator under random stimulus that keeps the assumptions, together
+with the bound checkers of the cells inside (tests ``fv_sim``, ``fv_sim_s2``, testbench
+``dv/formal/tb_gib_fv.sv``); the run fails if a harness never reaches its interesting
+states (credits exhausted, Q-channel stop, deny and exit, a full MSHR file, merges and
+releases, buffer overwrite, drop and release, every arbiter input requesting).
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 68 8
+   :widths: 22 62 16
 
-   * - Block
-     - Properties
+   * - Block (harness)
+     - Properties proved
      - Status
-   * - MSHR allocator
-     - never allocates a busy entry; at most one allocation per cycle, one-hot; a
-       prefetch allocates only with more than ``mshr_demand_reserve`` free; free count
-       equals the number of idle entries; an entry is freed only after its fill
-     - planned
-   * - Bank credits
-     - crossbar credits plus queue occupancy plus credits in flight equal
-       ``bank_queue_depth`` at all times; the crossbar never sends at zero credits; the
-       queue never overflows
-     - planned
-   * - Prefetch buffer
-     - first-in first-out order; occupancy at most 16; when full only an MRU candidate
-       is accepted and it replaces the oldest; release on flow 4 pops in order
-     - planned
-   * - Q-channel state machine
-     - only the transitions of the AMBA Low Power Interface Specification; ``qacceptn``
-       falls only with every port not busy and every bank idle; ``qacceptn`` low and
-       ``qdeny`` high never together; ``qdeny`` falls only after ``qreqn`` rises
-     - planned
-   * - Common cells
-     - round-robin and weighted arbiters (one-hot, no starvation bound), FIFO (count,
-       full, empty, order), credit counter (bounds)
-     - planned
+   * - MSHR allocator (``gib_fv_mshr_alloc``: ``gib_mshr_file``, smallest configuration)
+     - allocation takes a free entry; free count plus valid entries equals
+       ``mshrs_per_bank``; no two valid entries hold one line; a miss request names an
+       allocated entry not yet issued, with its line (each entry issues once); the fill
+       queue never overflows and offers only filled entries; a released entry is free in
+       the next cycle; at most 1 + ``mshr_secondaries`` targets. The demand reserve and
+       "released only after its fill" are assumptions of the harness (the tag pipeline's
+       rules), asserted at run time by ``gib_mshr_file_chk``
+     - proved
+   * - Bank credits (``gib_fv_bank_credit``: crossbar ``gib_credit_counter`` and the bank's
+       ``gib_bank_in``, both configurations' depths)
+     - credits plus flits queued plus credit in return equal ``bank_queue_depth`` at every
+       cycle; neither queue holds more than its depth (no flit meets a full queue); a queue
+       offers a flit exactly when it holds or receives one; one credit per flit taken
+     - proved
+   * - Prefetch buffer (``gib_fv_pf_buf``: ``gib_pf_emit``)
+     - each candidate past the recent-line filter goes to exactly one of queue, buffer,
+       overwrite, drop; occupancy at most 16; when full only an MRU candidate enters and
+       the oldest is lost; a move only with the release flag; first-in first-out order (a
+       watched entry leaves only as the oldest, with its value); candidates stay in the
+       trigger's page
+     - proved
+   * - Q-channel state machine (``gib_fv_qch``: ``gib_pwr_qch``)
+     - the device rules of the AMBA Low Power Interface Specification, chapter
+       "Q-Channel interface" (QACCEPTn and QDENY change only as the handshake rules allow,
+       never together, never QACCEPTn low with QDENY high, both low out of reset), given
+       the controller's QREQn rules; ``q_state`` agrees with the outputs. That QACCEPTn
+       falls only with the ports and banks drained is the sequencer's, checked at run time
+       by ``gib_pwr_ctrl_chk``, not proved
+     - proved
+   * - Crossbar arbiter (``gib_fv_wrr``: ``gib_wrr_arbiter``, 2 and 6 inputs)
+     - grant one-hot, only to a requester, valid exactly with a request; no starvation: a
+       waiting input sees at most (N - 1) x 15 grants to others
+     - proved
+   * - Common cells alone (FIFO order, round-robin arbiter)
+     - FIFO counts and overflow are proved inside the bank credits and MSHR harnesses;
+       FIFO data order and ``gib_rr_arbiter`` have no proof of their own (bound checkers
+       only)
+     - not proved
+
+Coverage
+--------
+
+``make coverage`` (``dv/coverage/coverage.mk``) builds every model of ``make test`` once
+more with Verilator's ``--coverage-line --coverage-user`` (in ``COV_OUT``, default
+``build/coverage``), runs every registered test in it (``COV_TESTS``, default all) under
+the verdict rules of ``make test``, each test writing its own coverage data, and merges the
+data of the tests that pass with ``verilator_coverage``. The data of a failing test is not
+merged. The target fails when total line or branch coverage is below 90 %, when a checked
+cover point is not hit, when an exclusion has no reason or no longer matches its line, when
+a model does not build, when a test outside ``dv/tests/known_failing.txt`` fails, when a
+source file changed while the models were built (two models read different versions of it,
+which Verilator records per model), or when a tool is missing. ``make coverage-report``
+repeats the merge and the report on the data of the last run.
+
+What it measures, on the files under ``rtl/`` only, both shipped configurations, every
+instance and every test merged:
+
+- Lines: the source lines of the statements of Verilator's line and branch points (always
+  and initial blocks, functions, case items, the arms of ``if`` and ``?:``). A line is hit
+  when a test executed it in some instance. A continuous assignment without ``?:`` has no
+  point, so it is not counted. Code that no shipped configuration elaborates (generate
+  branches, parameter checks with ``$error``) has no point either. Package functions count
+  whoever calls them, the testbench included.
+- Branches: both arms of every ``if`` (an ``if`` without ``else`` has an empty else arm),
+  every ``else if`` arm, both arms of every ``?:`` and every ``case`` item, each hit when
+  taken once. Verilator records if and ``?:`` arms as branch points apart from the line
+  points and case items as line points; the lcov file that ``verilator_coverage
+  --write-info`` writes lists as BRDA records every point of a source line that has more
+  than one (block and covergroup points included) and its BRH count is not the number of
+  arms hit, so the branch figure is counted from the coverage database.
+- Exclusions: ``dv/coverage/exclusions.txt``, one line range or one branch arm each, with
+  the text of its first line and the reason: constant functions that only the elaborator
+  evaluates, branch arms fixed by a parameter in both shipped configurations, and a case
+  default that no value of its selector reaches. Excluded lines and arms are counted apart
+  and printed with their reasons.
+- Functional coverage: every covergroup bin (ignore bins left out) and cover property, with
+  those never hit listed. The test-plan cover points that have a collector in the database
+  are checked from ``dv/coverage/cover_points.txt`` (a name and a regular expression over
+  the bins each): hit when every matching bin is hit. Cover points kept as counters that
+  their own tests require non-zero (the race counters of ``gib_tb_maint_cov``, the probes,
+  the formal harnesses in Verilator) and rows without a collector are not checked here.
+- Toggle coverage is not measured.
+
+Reading the report (``COV_OUT/summary.txt``, also printed): the table of lines and branches
+hit against total per unit folder of ``rtl/`` and in total, with the excluded lines and
+branches; the exclusions and their reasons; the ten largest uncovered areas (runs of
+uncovered lines with no covered line between them); each covergroup with its bins hit and
+those never hit; each checked test-plan cover point as HIT, NOT HIT (with the bins never
+hit) or MISSING (no bin matches); and a last line with the verdict. ``uncovered.txt`` lists
+every uncovered line area and branch arm (file, line, column, arm) and the figures per file;
+``annotate/`` holds the sources annotated by ``verilator_coverage`` (a line starting with
+``%`` was never executed, one starting with ``~`` has a point never hit); ``coverage.info``
+is the merged data for lcov viewers.
 
 Mutation testing
 ----------------
@@ -513,7 +655,31 @@ Thirty one-line RTL faults, drawn once with ``shuf`` across the units (half in c
 logic), are kept in one table (old text, new text, the test that catches it). Each is
 applied to a copy and run against its test in the smallest configuration that has the
 line. A surviving mutant gets a new test or is proved equivalent with eqy or mcy; at most
-two are waived, each with a reason. Status: planned.
+two are waived, each with a reason.
+
+- ``dv/mutants/rtl.tsv`` holds the thirty RTL mutants (``rcN`` control logic, ``rdN``
+  datapath; columns id, file, line, old text, new text, test), ``dv/mutants/cells.tsv``
+  those of the common cells. The RTL lines are drawn from the logic lines that
+  ``dv/mutants/lines.sh`` lists (assignments, conditions, case items; no comment,
+  declaration, port list or generate-if), with the ``shuf`` command and seed, the files
+  left out and the rule that spreads the draw across the units in the table's header.
+- ``make mutants`` runs ``dv/mutants/run.sh`` on both tables: each mutant in its own copy
+  of the repository under ``MUTANTS_OUT`` (default ``build/mutants/<id>/``), with its own
+  build, ``MUTANTS_JOBS`` at a time (each then compiles with one job); ``MUTANT_TABLES``
+  and ``MUTANTS_IDS`` select tables and ids. A mutant is killed when its test fails in
+  simulation; a failed build, a missing line or a time-out is no kill.
+- A mutant whose fault cannot reach the unit's outputs has the test ``eqv:<miter>``:
+  ``dv/mutants/equiv.sh`` builds the mutated module and proves, with SymbiYosys
+  (k-induction), that the miter's two copies give the same outputs, and covers a
+  non-trivial output. The proof is sequential: the one such mutant (``rc12``, an extra
+  read of the history ring whose data is never used) loads the RAM's read register in
+  more cycles, which the combinational partitions of eqy cannot match.
+- Status: RTL table 29 killed, 1 proved equivalent, none waived. Three mutants first
+  survived and gained a directed check or a corrected test: ``rc5`` (the bank sweep's
+  last set; ``bank_maint`` now writes a dirty line in the first and the last set),
+  ``rd11`` (a partial write into a poisoned word; ``bank_ecc`` now checks that the stored
+  codeword is unchanged) and ``rc9`` (the Q-channel stopped state, reached by
+  ``pwr_q_accept``). ``cc17`` of the common cells survives as documented in its table.
 
 Prefetcher unit tests
 ---------------------

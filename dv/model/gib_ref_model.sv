@@ -9,7 +9,9 @@
 //   answered the line with that error while the read was outstanding. Writes: B must be
 //   SLVERR when it partially writes a line of a persistent range, OKAY otherwise unless
 //   memory answered one of its lines with an error meanwhile. Writebacks to memory may only
-//   carry values some write has left. After a reset the model adopts the memory image.
+//   carry values some write has left. After a reset the model adopts the memory image; around
+//   a maintenance invalidate, which may discard dirty lines, it lets the invalidated lines also
+//   hold memory's value and then adopts memory's image of them (allow_memory, adopt_memory).
 // Timing: events are queued as the agents sample them and applied by process(), once per
 //   cycle after every agent has stepped, in the order write starts, AR snapshots, R beats,
 //   B completions (so that simultaneous events are treated as concurrent).
@@ -351,6 +353,39 @@ class gib_ref_model;
     ev_beat_n.delete();
     ev_rdone.delete();
     ev_wdone.delete();
+  endfunction
+
+  // ---- maintenance invalidate (Maintenance engine chapter: a dirty line is discarded) ----
+  // Before an invalidate of lines lo..hi (line addresses) may discard dirty lines: each byte
+  // of them may from now on also hold memory's present value, in reads already in flight too.
+  function void allow_memory(gib_dv_agents_pkg::gib_axi_mem_slave mem, longint lo, longint hi);
+    byte unsigned m;
+    foreach (bytes[a]) begin
+      if ((a >> 6) < lo || (a >> 6) > hi) continue;
+      m = mem.peek(a);
+      // a candidate from this cycle on: only a write started later supersedes it
+      bytes[a].add(m, cyc, 0);
+      bytes[a].done[bytes[a].done.size()-1] = cyc;
+      foreach (reads[r]) if (reads[r].allowed.exists(a)) reads[r].allowed[a][m] = 1'b1;
+    end
+  endfunction
+
+  // After that invalidate has completed, with no write of those lines in flight: each byte
+  // of lines lo..hi holds exactly memory's value, which must be one it was allowed to hold.
+  // Reads in flight keep their own candidates.
+  function void adopt_memory(gib_dv_agents_pkg::gib_axi_mem_slave mem, longint lo, longint hi);
+    byte unsigned         m;
+    logic         [255:0] ok;
+    foreach (bytes[a]) begin
+      if ((a >> 6) < lo || (a >> 6) > hi) continue;
+      m  = mem.peek(a);
+      ok = bytes[a].values();
+      if (!ok[m])
+        gib_dv_log::error(
+            name, $sformatf(
+            "after an invalidate memory %010h holds %02h, allowed %s", a, m, mask_str(ok)));
+      bytes[a].set_exact(m);
+    end
   endfunction
 
   // Lines read or written so far (for the final read-back)

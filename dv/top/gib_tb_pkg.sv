@@ -13,6 +13,9 @@ package gib_tb_pkg;
   `include "dv/top/gib_tb_scoreboard.sv"
   `include "dv/top/gib_tb_env.sv"
   `include "dv/top/gib_tb_pf_mon.sv"
+  `include "dv/top/gib_tb_pwr_obs.sv"
+  `include "dv/top/gib_tb_xbar_stats.sv"
+  `include "dv/top/gib_tb_atomic_rate.sv"
   `include "dv/top/tests/gib_test_base.sv"
   `include "dv/top/tests/gib_test_smoke.sv"
   `include "dv/top/tests/gib_test_random.sv"
@@ -40,6 +43,7 @@ package gib_tb_pkg;
   `include "dv/top/tests/gib_test_atomic_miss.sv"
   `include "dv/top/tests/gib_test_atomic_random.sv"
   `include "dv/top/tests/gib_test_atomic_illegal.sv"
+  `include "dv/top/tests/gib_test_perf_atomic.sv"
   `include "dv/top/tests/gib_test_apb_base.sv"
   `include "dv/top/tests/gib_test_apb_regs.sv"
   `include "dv/top/tests/gib_test_apb_errors.sv"
@@ -49,6 +53,22 @@ package gib_tb_pkg;
   `include "dv/top/tests/gib_test_maint_clean.sv"
   `include "dv/top/tests/gib_test_maint_inval.sv"
   `include "dv/top/tests/gib_test_maint_traffic.sv"
+  `include "dv/top/gib_tb_maint_obs.sv"
+  `include "dv/top/tests/gib_test_maint_ops.sv"
+  `include "dv/top/tests/gib_test_maint_setway.sv"
+  `include "dv/top/tests/gib_test_maint_whole.sv"
+  `include "dv/top/tests/gib_test_maint_way.sv"
+  `include "dv/top/tests/gib_test_maint_way_noen.sv"
+  `include "dv/top/tests/gib_test_maint_race_merge.sv"
+  `include "dv/top/tests/gib_test_maint_race_pfway.sv"
+  `include "dv/top/tests/gib_test_perf_hit_latency_gated.sv"
+  `include "dv/top/tests/gib_test_pwr_base.sv"
+  `include "dv/top/tests/gib_test_perf_clock_gate.sv"
+  `include "dv/top/tests/gib_test_perf_qaccept.sv"
+  `include "dv/top/tests/gib_test_qch_deny.sv"
+  `include "dv/top/tests/gib_test_qch_traffic.sv"
+  `include "dv/top/tests/gib_test_retention.sv"
+  `include "dv/top/tests/gib_test_qch_race.sv"
   /* verilator lint_on WIDTHTRUNC */
   /* verilator lint_on WIDTHEXPAND */
 
@@ -77,6 +97,7 @@ package gib_tb_pkg;
     gib_test_atomic_miss      t_atomic_miss;
     gib_test_atomic_random    t_atomic_random;
     gib_test_atomic_illegal   t_atomic_illegal;
+    gib_test_perf_atomic      t_perf_atomic;
     gib_test_apb_regs         t_apb_regs;
     gib_test_apb_errors       t_apb_errors;
     gib_test_apb_counters     t_apb_counters;
@@ -84,6 +105,18 @@ package gib_tb_pkg;
     gib_test_maint_clean      t_maint_clean;
     gib_test_maint_inval      t_maint_inval;
     gib_test_maint_traffic    t_maint_traffic;
+    gib_test_maint_setway     t_maint_setway;
+    gib_test_maint_whole      t_maint_whole;
+    gib_test_maint_way        t_maint_way;
+    gib_test_maint_way_noen   t_maint_way_noen;
+    gib_test_maint_race_merge t_maint_race_merge;
+    gib_test_maint_race_pfway t_maint_race_pfway;
+    gib_test_perf_clock_gate  t_perf_clock_gate;
+    gib_test_perf_qaccept     t_perf_qaccept;
+    gib_test_qch_deny         t_qch_deny;
+    gib_test_qch_traffic      t_qch_traffic;
+    gib_test_retention        t_retention;
+    gib_test_qch_race         t_qch_race;
     case (name)
       "smoke": begin
         t_smoke = new(env);
@@ -193,6 +226,10 @@ package gib_tb_pkg;
         t_atomic_illegal = new(env);
         return t_atomic_illegal;
       end
+      "perf_atomic": begin
+        t_perf_atomic = new(env);
+        return t_perf_atomic;
+      end
       "maint_clean": begin
         t_maint_clean = new(env);
         return t_maint_clean;
@@ -204,6 +241,59 @@ package gib_tb_pkg;
       "maint_traffic": begin
         t_maint_traffic = new(env);
         return t_maint_traffic;
+      end
+      "maint_setway": begin
+        t_maint_setway = new(env);
+        return t_maint_setway;
+      end
+      "maint_whole": begin
+        t_maint_whole = new(env);
+        return t_maint_whole;
+      end
+      "maint_way": begin
+        t_maint_way = new(env);
+        return t_maint_way;
+      end
+      "maint_way_noen": begin
+        t_maint_way_noen = new(env);
+        return t_maint_way_noen;
+      end
+      "maint_race_merge": begin
+        t_maint_race_merge = new(env);
+        return t_maint_race_merge;
+      end
+      "maint_race_pfway": begin
+        t_maint_race_pfway = new(env);
+        return t_maint_race_pfway;
+      end
+      "perf_hit_latency_gated": begin
+        gib_test_perf_hit_latency_gated t_hit_lat_gated;
+        t_hit_lat_gated = new(env);
+        return t_hit_lat_gated;
+      end
+      "perf_clock_gate": begin
+        t_perf_clock_gate = new(env);
+        return t_perf_clock_gate;
+      end
+      "perf_qaccept": begin
+        t_perf_qaccept = new(env);
+        return t_perf_qaccept;
+      end
+      "qch_deny": begin
+        t_qch_deny = new(env);
+        return t_qch_deny;
+      end
+      "qch_traffic": begin
+        t_qch_traffic = new(env);
+        return t_qch_traffic;
+      end
+      "retention": begin
+        t_retention = new(env);
+        return t_retention;
+      end
+      "qch_race": begin
+        t_qch_race = new(env);
+        return t_qch_race;
       end
       default: return null;
     endcase

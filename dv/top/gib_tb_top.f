@@ -9,4 +9,10 @@ dv/top/gib_tb_pkg.sv
 dv/top/gib_tb_pf_probe.sv
 dv/top/gib_tb_pf_bank_probe.sv
 dv/top/gib_tb_atomic_probe.sv
+dv/top/gib_tb_maint_cov.sv
+dv/top/gib_tb_maint_eng_probe.sv
+dv/top/gib_tb_pwr_probe.sv
+dv/top/gib_tb_pwr_cov.sv
+dv/top/gib_tb_atomic_rate_probe.sv
+dv/top/gib_tb_xbar_probe.sv
 dv/top/tb_gib_l2c.sv

@@ -8,16 +8,15 @@
 //   every bank; the prefetch monitor's install probe checks that every demand install goes to
 //   a way of its partition's mask. The mask of the first partition is then moved (main ways
 //   12-15, smallest way 0) and new lines are read: installs follow the new mask.
-//   Port weights (PORT_WEIGHT): ports 0 and 1 hammer bank 0 with single-beat partial writes
-//   that hit (read-modify-writes: the bank takes a write hit every two cycles, fewer than
-//   two ports send, so both ports request the bank at all times); when the first port has
-//   completed its N writes, the share of completed writes of port 0 must be
-//   max(1, w0) / (max(1, w0) + max(1, w1)) (Request crossbar chapter, Arbitration per bank)
-//   within 0.1. Tolerance: a port's completions lag its grants by at most its writes between
-//   grant and B (bank queue and write data buffer entries, main 8 + 16), 24 of at least 500
-//   writes counted (N = 400 of the first port plus the other's), under 0.05 of the share; an
-//   unfinished weighted round adds at most 4 grants. Weights 3:1, 1:4 and 0:0 (acts as 1:1);
-//   the agents' own limit of writes in flight is lifted meanwhile.
+//   Port weights (PORT_WEIGHT): ports 0 and 1 hammer bank 0 with single-beat reads that hit
+//   (writes cannot keep a heavy port requesting where its write slots equal the bank's write
+//   data buffer entries, smallest 4 and 4). The crossbar probe (gib_tb_xbar_probe) checks
+//   the premise: both ports request in at least 95% of bank 0's grants until the first port
+//   has completed N reads. Then port 0's share of completed reads and of bank 0's grants
+//   must each be max(1, w0) / (max(1, w0) + max(1, w1)) (Request crossbar chapter,
+//   Arbitration per bank) within 0.1 (completions lag grants by at most a port's read slots,
+//   main 32, under 0.07 of at least 500 reads; an unfinished round adds at most 4 grants).
+//   Weights 3:1, 1:4 and 0:0 (acts as 1:1); the agents' limit of reads in flight is lifted.
 //   Prefetch enable (PF_CTRL): strided streams over fresh pages with the prefetcher off
 //   (no prefetch request taken by the crossbar, PF_ISSUED unchanged), on (requests taken,
 //   PF_ISSUED counts exactly the monitor's requests), and off again (none).
@@ -25,7 +24,7 @@
 // Latency, handshakes: memory read latency 60 cycles.
 class gib_test_apb_config extends gib_test_apb_base;
   localparam longint PF_BASE = 40'h00_4400_0000;
-  localparam int unsigned N_WR = 400;
+  localparam int unsigned N_RD = 400;
 
   function new(gib_tb_env env_i);
     super.new(env_i, "apb_config");
@@ -87,6 +86,12 @@ class gib_test_apb_config extends gib_test_apb_base;
     longint                               b0;
     longint                               b1;
     real                                  share;
+    real                                  grant_share;
+    real                                  both_frac;
+    longint                               g0;
+    longint                               g1;
+    longint                               sends0;
+    longint                               both0;
     real                                  expect_share;
     int unsigned                          e0;
     int unsigned                          e1;
@@ -96,14 +101,19 @@ class gib_test_apb_config extends gib_test_apb_base;
     pw[3:0] = 4'(w0);
     pw[7:4] = 4'(w1);
     reg_wr_chk(R_PORT_WEIGHT, pw, pw);
-    // the agents' own limit must not bound a port's writes in flight
-    env.masters[0].max_wr_out = 256;
-    env.masters[1].max_wr_out = 256;
-    b0                        = env.masters[0].wr_done;
-    b1                        = env.masters[1].wr_done;
-    for (int unsigned i = 0; i < N_WR; i++) begin
+    // the agents' own limit must not bound a port's reads in flight
+    env.masters[0].max_rd_out     = 1024;
+    env.masters[1].max_rd_out     = 1024;
+    gib_tb_xbar_stats::watch_bank = 0;
+    b0                            = env.masters[0].rd_done;
+    b1                            = env.masters[1].rd_done;
+    g0                            = gib_tb_xbar_stats::grants[0];
+    g1                            = gib_tb_xbar_stats::grants[1];
+    sends0                        = gib_tb_xbar_stats::sends;
+    both0                         = gib_tb_xbar_stats::both_req;
+    for (int unsigned i = 0; i < N_RD; i++) begin
       t = env.seq.make(
-          1'b1,
+          1'b0,
           lines0[i%lines0.size()] + env.seq.bus_bytes * ($urandom % 2),
           0,
           env.seq.max_size(),
@@ -112,7 +122,7 @@ class gib_test_apb_config extends gib_test_apb_base;
       );
       env.masters[0].issue(t);
       t = env.seq.make(
-          1'b1,
+          1'b0,
           lines1[i%lines1.size()] + env.seq.bus_bytes * ($urandom % 2),
           0,
           env.seq.max_size(),
@@ -121,16 +131,21 @@ class gib_test_apb_config extends gib_test_apb_base;
       );
       env.masters[1].issue(t);
     end
-    while (env.masters[0].wr_done - b0 < N_WR && env.masters[1].wr_done - b1 < N_WR) env.cycles(1);
-    d0 = env.masters[0].wr_done - b0;
-    d1 = env.masters[1].wr_done - b1;
-    env.wait_idle(400000, "weighted writes");
-    env.masters[0].max_wr_out = 16;
-    env.masters[1].max_wr_out = 16;
+    while (env.masters[0].rd_done - b0 < N_RD && env.masters[1].rd_done - b1 < N_RD) env.cycles(1);
+    d0 = env.masters[0].rd_done - b0;
+    d1 = env.masters[1].rd_done - b1;
+    g0 = gib_tb_xbar_stats::grants[0] - g0;
+    g1 = gib_tb_xbar_stats::grants[1] - g1;
+    both_frac = real'(gib_tb_xbar_stats::both_req - both0) /
+        real'((gib_tb_xbar_stats::sends - sends0 > 0) ? gib_tb_xbar_stats::sends - sends0 : 1);
+    env.wait_idle(400000, "weighted reads");
+    env.masters[0].max_rd_out = 16;
+    env.masters[1].max_rd_out = 16;
     e0                        = (w0 == 0) ? 1 : w0;
     e1                        = (w1 == 0) ? 1 : w1;
     expect_share              = real'(e0) / real'(e0 + e1);
     share                     = real'(d0) / real'(d0 + d1);
+    grant_share               = real'(g0) / real'((g0 + g1 > 0) ? g0 + g1 : 1);
     gib_dv_log::info(name, $sformatf(
                      "weights %0d:%0d: port 0 completed %0d, port 1 %0d, share %.3f, expected %.3f",
                      w0,
@@ -140,6 +155,27 @@ class gib_test_apb_config extends gib_test_apb_base;
                      share,
                      expect_share
                      ));
+    gib_dv_log::info(name, $sformatf(
+                     "weights %0d:%0d: bank 0 grants port 0 %0d, port 1 %0d, share %.3f; %s %.3f",
+                     w0,
+                     w1,
+                     g0,
+                     g1,
+                     grant_share,
+                     "both ports requesting in a fraction of the grants of",
+                     both_frac
+                     ));
+    check(
+        both_frac >= 0.95, $sformatf(
+        "weights %0d:%0d: both ports requested bank 0 in only %.3f of its grants", w0, w1, both_frac
+        ));
+    check(grant_share >= expect_share - 0.1 && grant_share <= expect_share + 0.1, $sformatf(
+          "weights %0d:%0d: port 0 share of bank 0 grants %.3f, expected %.3f +- 0.1",
+          w0,
+          w1,
+          grant_share,
+          expect_share
+          ));
     check(share >= expect_share - 0.1 && share <= expect_share + 0.1, $sformatf(
           "weights %0d:%0d: port 0 share of bank 0 %.3f, expected %.3f +- 0.1",
           w0,
@@ -156,7 +192,7 @@ class gib_test_apb_config extends gib_test_apb_base;
       l0.push_back(env.line_addr(0, 20 + i, 1300 + i));
       l1.push_back(env.line_addr(0, 30 + i, 1400 + i));
     end
-    // make them present (the writes hit)
+    // make them present (the reads hit)
     foreach (l0[i]) one(0, env.seq.line(1'b0, l0[i], 8'h1), "fill for port 0");
     foreach (l1[i]) one(1, env.seq.line(1'b0, l1[i], 8'h1), "fill for port 1");
     weights(3, 1, l0, l1);

@@ -10,9 +10,14 @@
 class gib_test_perf_hit_latency extends gib_test_base;
   localparam int unsigned TARGET = 10;
 
-  function new(gib_tb_env env_i);
-    super.new(env_i, "perf_hit_latency");
+  function new(gib_tb_env env_i, string name_i = "perf_hit_latency");
+    super.new(env_i, name_i);
   endfunction
+
+  // Called after the idle time, before the measured read of line a of bank b (a subclass
+  // prepares or checks the bank's state there)
+  virtual task before_hit(int unsigned b, longint a);
+  endtask
 
   virtual task run();
     longint                        worst;
@@ -29,6 +34,7 @@ class gib_test_perf_hit_latency extends gib_test_base;
       a = env.line_addr(i % env.cfg.num_banks, 20 + i, 7);
       one(p, env.seq.line(1'b0, a, 8'h01), "fill");
       env.cycles(200);
+      before_hit(i % env.cfg.num_banks, a);
       r = mem_reads(a);
       t = env.seq.line(1'b0, a, 8'h02);
       one(p, t, "hit");
