@@ -56,6 +56,7 @@ KNOWN_FAILING ?= dv/tests/known_failing.txt
 -include $(TEST_MK)
 include syn/syn.mk
 include dv/formal/formal.mk
+include dv/coverage/coverage.mk
 
 VERILATOR_JOBS ?= 2
 # Output folders (a helper build may point them elsewhere, e.g. TEST_OUT=build/<name>/test)
@@ -154,10 +155,14 @@ $(LINT_OUT)/columns.log: FORCE | lint-tools
 	  bad = 1 } END { exit bad }' /dev/null $(SV_FILES))
 
 # --- test -----------------------------------------------------------------------------------
-# The generated C++ is compiled in SIM_GROUPS units (each a group of Verilator's output files):
-# enough to keep two cores busy on the largest model, few enough that the per-file start-up cost
-# (precompiled header load) stays small.
+# The generated C++ is compiled in units of grouped Verilator output files: enough to keep two
+# cores busy on the largest model, few enough that the per-file start-up cost (precompiled header
+# load) stays small. A test model of a top in SIM_RUN_TOPS (the top-level testbench, whose tests
+# take most of the run time) is built for simulation speed, in SIM_GROUPS units; every other
+# model's tests run for seconds, so its build time dominates, and it has SIM_GROUPS_UNIT units.
+SIM_RUN_TOPS ?= tb_gib_l2c
 SIM_GROUPS ?= 8
+SIM_GROUPS_UNIT ?= 4
 # A model is verilated (--verilate-jobs threads), then its C++ is compiled by a sub-make that
 # shares make's job server: with make -jN, at most N compile jobs run at a time across all models
 # and test runs; without -j, the sub-make runs VERILATOR_JOBS compile jobs.
@@ -165,13 +170,27 @@ SIM_FLAGS := --cc --exe --main --timing --assert -Wno-fatal --x-initial unique -
              -O2 --verilate-jobs $(VERILATOR_JOBS) --prefix Vmodel --output-groups $(SIM_GROUPS)
 # C++ optimisation of the model (OPT_FAST: the evaluation code; OPT_SLOW: construction and
 # initialisation, run once; OPT_GLOBAL: the Verilator run-time library). No -march=native.
-SIM_CXX_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+# SIM_CXX_OPT: the general setting. A test model of a top in SIM_RUN_TOPS: SIM_CXX_OPT_RUN, -O1
+# with GCC's alias-analysis walks capped (their cost grows with the length of Verilator's
+# evaluation functions; the code is as correct, only some loads and stores stay); of any other
+# top: SIM_CXX_OPT_UNIT, -Og. The run-time library is built with the same OPT_GLOBAL for all.
+SIM_OPT_GLOBAL := OPT_GLOBAL=-O1
+SIM_CXX_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 $(SIM_OPT_GLOBAL)
+SIM_CXX_OPT_RUN ?= OPT_FAST="-O1 --param=sccvn-max-alias-queries-per-access=50 \
+                   --param=dse-max-alias-queries-per-store=32" OPT_SLOW=-O0 $(SIM_OPT_GLOBAL)
+SIM_CXX_OPT_UNIT ?= OPT_FAST=-Og OPT_SLOW=-O0 $(SIM_OPT_GLOBAL)
+# Per test model, from its first test $(1): output groups (the last --output-groups counts) and
+# C++ options
+sim_run = $(filter $(SIM_RUN_TOPS),$($(1)_TOP))
+sim_groups = $(if $(call sim_run,$(1)),,--output-groups $(SIM_GROUPS_UNIT))
+sim_cxx_opt = $(if $(call sim_run,$(1)),$(SIM_CXX_OPT_RUN),$(SIM_CXX_OPT_UNIT))
 known_tests = $(shell sed -e 's/\#.*//' $(KNOWN_FAILING) 2>/dev/null)
 
 # Tests that differ only in their run arguments share one build (a model), named after the top,
-# the configuration and a hash of the defines and files: build/test/model/<model>/.
+# the configuration and a hash of the defines, files and build options: build/test/model/<model>/.
 model_of = $($(1)_TOP).$(or $($(1)_CONFIG),default).$(shell printf '%s' \
-           '$($(1)_DEFINES) $($(1)_FILES)' | md5sum | cut -c1-8)
+           '$($(1)_DEFINES) $($(1)_FILES) $(call sim_groups,$(1)) $(call sim_cxx_opt,$(1))' | \
+           md5sum | cut -c1-8)
 $(foreach t,$(TESTS),$(eval $(t)_MODEL := $(call model_of,$(t))))
 $(foreach t,$(TESTS),$(eval MODEL_TEST.$($(t)_MODEL) ?= $(t)))
 $(foreach t,$(TESTS),$(eval $(TEST_OUT)/$(t)/result: $(TEST_OUT)/model/$($(t)_MODEL)/status))
@@ -198,27 +217,33 @@ test-tools:
 	@$(call need,verilator make g++ timeout md5sum)
 
 # Build of a model: log build.log, verdict status (PASS or FAIL), simulator obj/sim
-$(TEST_OUT)/model/%/status: FORCE | test-tools
+# The tools are checked inside the recipe rather than by an order-only prerequisite: make -j
+# passes over a job whose prerequisite is still running, and would start the largest build late.
+$(TEST_OUT)/model/%/status: FORCE
 	@t=$(MODEL_TEST.$*); d=$(@D); mkdir -p $$d; \
 	case " $$MAKEFLAGS " in *jobserver*) jobs=;; *) jobs=-j$(VERILATOR_JOBS);; esac; \
-	if [ -n "$($(MODEL_TEST.$*)_TOP)" ] && verilator $(SIM_FLAGS) --Mdir $$d/obj -o sim \
+	if ( $(call need,verilator make g++ md5sum) ) > $$d/build.log 2>&1 && \
+	    [ -n "$($(MODEL_TEST.$*)_TOP)" ] && verilator $(SIM_FLAGS) \
+	    $(call sim_groups,$(MODEL_TEST.$*)) --Mdir $$d/obj -o sim \
 	    --top-module $($(MODEL_TEST.$*)_TOP) $(addprefix -D,$($(MODEL_TEST.$*)_DEFINES)) \
 	    $(call gcfg,-G,$($(MODEL_TEST.$*)_CONFIG)) $(call flists,$($(MODEL_TEST.$*)_FILES)) \
-	    > $$d/build.log 2>&1 && $(call runtime_get,$$d/obj) && \
-	    $(MAKE) --no-print-directory $$jobs -C $$d/obj -f Vmodel.mk $(SIM_CXX_OPT) \
-	    >> $$d/build.log 2>&1 && $(call runtime_put,$$d/obj); then echo PASS > $@; \
+	    >> $$d/build.log 2>&1 && $(call runtime_get,$$d/obj) && \
+	    $(MAKE) --no-print-directory $$jobs -C $$d/obj -f Vmodel.mk \
+	    $(call sim_cxx_opt,$(MODEL_TEST.$*)) >> $$d/build.log 2>&1 && \
+	    $(call runtime_put,$$d/obj); then echo PASS > $@; \
 	else echo FAIL > $@; fi; echo "build $*: $$(cat $@)"
 
 # Verilator's run-time library (verilated.o, verilated_timing.o, ...) is the same for every model
 # built with the same settings, so it is compiled once: each build takes the objects it needs from
 # $(TEST_OUT)/model/runtime/<key>/, keyed by the model's VM_* settings (tracing, coverage,
-# timing, ...), SIM_CXX_OPT and the Verilator and compiler versions, and leaves there the ones it
+# timing, ...), OPT_GLOBAL and the Verilator and compiler versions, and leaves there the ones it
 # had to compile.
 runtime_objs = $$(awk '/^VM_GLOBAL_(FAST|SLOW) \+= /{g=1; next} g && /^  /{print $$1 ".o"; next} \
                {g=0}' $(1)/Vmodel_classes.mk)
 runtime_dir = $(TEST_OUT)/model/runtime/$$( { grep -E '^VM_[A-Z0-9_]+ = ' $(1)/Vmodel_classes.mk | \
               grep -v '^VM_PARALLEL_BUILDS'; \
-              echo '$(SIM_CXX_OPT)'; verilator --version; $${CXX:-c++} --version | head -n 1; } | \
+              echo '$(SIM_OPT_GLOBAL)'; verilator --version; \
+              $${CXX:-c++} --version | head -n 1; } | \
               md5sum | cut -c1-8)
 runtime_get = ( r=$(call runtime_dir,$(1)); for o in $(call runtime_objs,$(1)); do \
               [ ! -f $$r/$$o ] || cp $$r/$$o $$r/$${o%.o}.d $(1)/ || exit 1; done )
@@ -263,7 +288,7 @@ ELAB_LOGS := $(foreach j,$(call jobs_of,$(ELAB_DESIGN)),$(ELAB_OUT)/$(j).log)
 # Lines of a failed elab log shown in the summary: section titles, listed signals, diagnostics
 ELAB_SHOW = ^[0-9]+\. "|^[^ ]+/[^ ]+$$|Warning|ERROR|error:|reported
 
-elab: $(ELAB_LOGS)
+elab: $(ELAB_LOGS) elab-tools
 	@[ -n "$(ELAB_DESIGN)" ] || echo "error: no elaboration top registered (ELAB_TOPS is empty)"
 	@$(call report,elab,$(ELAB_LOGS),$(ELAB_SHOW)) && [ -n "$(ELAB_DESIGN)" ]
 
@@ -272,8 +297,9 @@ elab-tools:
 	@yosys -q -p 'help read_slang' > /dev/null || \
 	  { echo "error: yosys has no read_slang" >&2; exit 1; }
 
-$(ELAB_OUT)/%.log: FORCE | elab-tools
-	@$(call job,$@,yosys -p 'read_slang --allow-toplevel-iface-ports \
+# Tools checked in the recipe, so that make -j starts the elaborations (long single jobs) first.
+$(ELAB_OUT)/%.log: FORCE
+	@$(call job,$@,$(call need,yosys) && yosys -p 'read_slang --allow-toplevel-iface-ports \
 	  $(call flists,$($(call top_of,$*)_LINT_FILES)) --top $(call top_of,$*) \
 	  $(call ycfg,$(call cfg_of,$*)); script lint/elab.ys')
 
