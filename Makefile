@@ -57,6 +57,7 @@ KNOWN_FAILING ?= dv/tests/known_failing.txt
 include syn/syn.mk
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
+include dv/mutants/mutants.mk
 
 VERILATOR_JOBS ?= 2
 # Output folders (a helper build may point them elsewhere, e.g. TEST_OUT=build/<name>/test)

@@ -212,14 +212,23 @@ class gib_bank_test_ecc extends gib_bank_test;
                     ) ^ gib_pkg::ECC_POISON_MASK));
       end
       begin
-        logic [63:0] s;
+        logic [ 63:0] s;
+        logic [575:0] cw0;
         s = '0;
         for (int b = 0; b < 4; b++) s[word*8+b] = 1'b1;
+        codeword(la, way, cw0);
         r           = mk_write_strb(la, s, cfg.rnd_line());
         r.writes    = 1'b0;
         r.exp_wresp = gib_pkg::RESP_SLVERR;
         i0          = env.mon.errs.size();
         do_req(r);
+        // The partial write wrote nothing into the word: it keeps its uncorrected data, poisoned
+        wait_idle();
+        codeword(la, way, cw);
+        expect_true(
+            $sformatf(
+            "partial write into poisoned word %0d of line 0x%09h leaves its codeword", word, la),
+            cw[word*72+:72] === cw0[word*72+:72]);
         for (int b = 0; b < 8; b++) s[word*8+b] = 1'b1;
         do_req(mk_write_strb(la, s, cfg.rnd_line()));
       end

@@ -7,10 +7,10 @@
 //   and the next read misses and returns the written data (after the writeback's write
 //   response). Invalidate of a dirty line: no writeback, done without did_write, and the next
 //   read misses and returns the memory's data (the write is dropped). A clean-invalidate bank
-//   sweep after writes to lines of several sets writes back every dirty line, reports
-//   did_write, leaves the bank clean, and every line misses afterwards. A line operation
-//   waits for a pending fill of its line and acts on the installed line: a write merged into
-//   the MSHR is cleaned with it.
+//   sweep after writes to lines of several sets (the first and the last among them) writes
+//   back every dirty line, reports did_write, leaves the bank clean, and every line misses
+//   afterwards. A line operation waits for a pending fill of its line and acts on the
+//   installed line: a write merged into the MSHR is cleaned with it.
 // Latency, handshakes: sink ready held high; one maintenance operation in flight.
 class gib_bank_test_maint extends gib_bank_test;
   function new(gib_bank_tb_env e);
@@ -150,6 +150,16 @@ class gib_bank_test_maint extends gib_bank_test;
     longint        t;
     bit            ok;
     make_pool(4, 3, las);
+    // A dirty line in the first and in the last set, where the sweep's set walk starts and
+    // ends; one alone in a set the pool leaves free, so that no later write evicts it
+    for (int unsigned k = 0; k < 2; k++) begin
+      int unsigned s;
+      bit          in_pool;
+      s       = (k == 0) ? 0 : cfg.sets - 1;
+      in_pool = 1'b0;
+      foreach (las[i]) if (cfg.set_of(las[i]) == s) in_pool = 1'b1;
+      if (!in_pool) las.push_back(fresh_line(s));
+    end
     foreach (las[i]) do_req(mk_write(las[i]));
     wait_idle();
     expect_true("pwr.clean low with dirty lines", env.pwr_vif.clean === 1'b0);
