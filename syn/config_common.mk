@@ -17,7 +17,7 @@ export DESIGN_NICKNAME = gib_l2c_$(GIB_CONFIG)
 GIB_FLISTS := rtl/pkg/gib_pkg.f rtl/if/gib_if.f rtl/common/gib_common_a.f \
               rtl/common/gib_common_b.f rtl/port/gib_port.f rtl/xbar/gib_xbar.f \
               rtl/bank/gib_bank.f rtl/mem/gib_mem.f rtl/prefetch/gib_prefetch.f \
-              rtl/regs/gib_regs.f rtl/maint/gib_maint.f rtl/top/gib_top.f
+              rtl/regs/gib_regs.f rtl/pwr/gib_pwr.f rtl/maint/gib_maint.f rtl/top/gib_top.f
 GIB_FLISTS_MISSING := $(filter-out $(wildcard $(addprefix $(GIB_ROOT)/,$(GIB_FLISTS))), \
                       $(addprefix $(GIB_ROOT)/,$(GIB_FLISTS)))
 ifneq ($(strip $(GIB_FLISTS_MISSING)),)
@@ -50,6 +50,15 @@ export SDC_FILE = $(GIB_ROOT)/syn/gib_l2c.sdc
 GIB_ASAP7_DIR := $(FLOW_HOME)/platforms/asap7
 export ADDITIONAL_LEFS = $(foreach m,$(GIB_MACROS),$(GIB_ASAP7_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(GIB_MACROS),$(GIB_ASAP7_DIR)/lib/NLDM/$(m).lib)
+# The platform's macros have LEF and Liberty views but no GDS; the platform allows only the
+# fakeram ones to stay empty in the merged GDS, the register files are empty cells likewise.
+export GDS_ALLOW_EMPTY = (fakeram|fakeregfile).*
+
+# Technology mapping (the Yosys abc pass, same script and target) in parallel jobs of whole
+# modules, GIB_ABC_JOBS of them (default NUM_CORES): syn/synth_abc_jobs.tcl around the flow's
+# synthesis script. With the units kept as blocks, the serial pass maps one large module after
+# the other on one core (the main configuration: four banks, six ports, ...).
+export SYNTH_SCRIPT = $(GIB_ROOT)/syn/synth_abc_jobs.tcl
 
 # Corners: synthesis maps at the slow corner; timing is reported at the slow and fast corners
 export CORNER       = WC

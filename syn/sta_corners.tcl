@@ -4,7 +4,8 @@
 #   GIB_STA_ODB     result to time, in the flow's results folder (e.g. 1_synth.odb)
 #   GIB_STA_SDC     its constraints, same folder (e.g. 1_synth.sdc)
 #   GIB_STA_RC      none (before placement), placement, or extract (routed result)
-#   GIB_STA_REPORT  report file; one summary line per corner and check, then the worst paths
+#   GIB_STA_REPORT  report file; one summary line per corner and check, the ten worst paths
+#                   (PATH lines: start, end, slack), then the worst endpoints and paths in full
 # Before placement the reset trees are one unbuffered net each, so the report also gives a
 # "data" view that leaves out paths from the reset synchronizers' outputs and the asynchronous
 # clear pins (timed in full from placement on, once the trees are buffered). The "all" view
@@ -93,6 +94,37 @@ proc paths { view } {
   }
 }
 
+# The ten worst paths of the whole design per corner and check, over every path group, one
+# line each (worst endpoint paths only, one per endpoint), for the summary
+set n_worst 10
+proc worst_paths { view } {
+  set fh [open $::report a]
+  foreach corner $::env(CORNERS) {
+    foreach {check delay} {setup max hold min} {
+      set found [find_timing_paths -path_delay $delay -scenes $corner -sort_by_slack \
+        -group_path_count $::n_worst -endpoint_path_count 1]
+      set rows {}
+      foreach path_end $found {
+        lappend rows [list [get_property $path_end slack] \
+          [get_full_name [get_property $path_end startpoint]] \
+          [get_full_name [get_property $path_end endpoint]]]
+      }
+      set rank 0
+      foreach row [lrange [lsort -real -index 0 $rows] 0 [expr { $::n_worst - 1 }]] {
+        incr rank
+        lassign $row slack start end
+        set line "PATH view=$view corner=$corner check=$check rank=$rank"
+        append line " slack_ps=[fmt $slack] start=$start end=$end"
+        puts $fh $line
+      }
+      if { $rank == 0 } {
+        puts $fh "PATH view=$view corner=$corner check=$check rank=0 none"
+      }
+    }
+  }
+  close $fh
+}
+
 # Every port other than the clocks must have a delay: count the ones check_setup finds without
 proc port_delays { } {
   sta::with_output_to_variable text {
@@ -114,6 +146,7 @@ proc port_delays { } {
 
 port_delays
 summary all
+worst_paths all
 paths all
 
 if { $rc_mode == "none" } {
@@ -140,5 +173,6 @@ if { $rc_mode == "none" } {
     set_false_path -from $rst_ports
   }
   summary data
+  worst_paths data
   paths data
 }

@@ -1,9 +1,9 @@
 #!/usr/bin/env bash
 # summary.sh WORK_HOME NICKNAME STA_REPORT [route]: cell count, area and macros of a flow run from
-# its synthesis report, the port-delay check and the per-corner slack lines of a
-# syn/sta_corners.tcl report; with a hierarchical report (syn/syn.mk SYN_KEEP), the cells, flops,
-# macros and area of each kept block (units of the whole top, or a unit's own blocks) and of
-# the top's own logic.
+# its synthesis report, the port-delay check, the per-corner slack lines and the ten worst paths
+# per corner and check (start, end, slack) of a syn/sta_corners.tcl report; with a hierarchical
+# report (syn/syn.mk SYN_KEEP), the cells, flops, macros and area of each kept block (units of
+# the whole top, or a unit's own blocks) and of the top's own logic.
 # With "route" (a routed result): also the detailed router's violation count, the antenna check,
 # and a verdict; it exits non-zero unless the design is routed with no router violation and no
 # negative setup or hold slack at any corner (view "all", nothing left out).
@@ -119,6 +119,30 @@ for c in $corners; do
   grep -q "^SLACK view=all corner=$c " "$sta" || die "no slack line for corner $c in $sta"
 done
 grep -E '^(SLACK|CLOCK|VIOLATIONS) ' "$sta"
+# The ten worst paths per corner and check (sta_corners.tcl PATH lines), per view
+for c in $corners; do
+  for k in setup hold; do
+    grep -q "^PATH view=all corner=$c check=$k " "$sta" \
+      || die "no worst-path lines for corner $c $k in $sta"
+  done
+done
+for v in $(grep -E '^PATH ' "$sta" | awk '{print $2}' | sed 's/^view=//' | awk '!seen[$0]++'); do
+  for c in $corners; do
+    for k in setup hold; do
+      echo "worst $k paths, view=$v corner=$c (slack ps, start, end):"
+      grep -E "^PATH view=$v corner=$c check=$k " "$sta" | awk '{
+          slack = ""; start = ""; end = ""
+          for (i = 6; i <= NF; i++) {
+            if ($i ~ /^slack_ps=/) slack = substr($i, 10)
+            else if ($i ~ /^start=/) start = substr($i, 7)
+            else if ($i ~ /^end=/) end = substr($i, 5)
+            else if ($i == "none") start = "(no path)"
+          }
+          printf "  %2s %9s  %s -> %s\n", substr($5, 6), slack, start, end
+        }'
+    done
+  done
+done
 echo "(timing: $sta)"
 
 # Negative worst setup or hold slack in view "all" at any corner

@@ -49,6 +49,8 @@
 # SYN_KEEP_SKIP="u_a u_b": instances flattened all the same (e.g. a block with an interface
 # output it leaves undriven, which a kept hierarchy reports as a second driver).
 # GIB_FLOP_MAX_BITS=N: RAM wrapper arrays of up to N bits on flops (default 511; at most 4,096).
+# GIB_ABC_JOBS=N: technology mapping in N parallel Yosys jobs of whole modules (default
+# NUM_CORES; syn/synth_abc_jobs.tcl); each job is one more process of up to a few GiB.
 
 SYN_CONFIGS     := datacenter_nvme dramless_client
 SYN_PNR_CONFIG  := dramless_client
@@ -77,7 +79,8 @@ SYN_ORFS = unset MAKEFLAGS MFLAGS MAKELEVEL MAKEOVERRIDES; \
            make --no-print-directory -f "$(FLOW_HOME)/Makefile" \
            $(call syn_design,$(1)) WORK_HOME=$(call SYN_WORK,$(1)) \
            GIB_ROOT=$(SYN_ROOT) $(if $(NUM_CORES),NUM_CORES=$(NUM_CORES)) \
-           $(if $(GIB_FLOP_MAX_BITS),GIB_FLOP_MAX_BITS=$(GIB_FLOP_MAX_BITS))
+           $(if $(GIB_FLOP_MAX_BITS),GIB_FLOP_MAX_BITS=$(GIB_FLOP_MAX_BITS)) \
+           $(if $(GIB_ABC_JOBS),GIB_ABC_JOBS=$(GIB_ABC_JOBS))
 
 # Static timing at both corners of one result: $(1) job, $(2) odb, $(3) sdc, $(4) RC mode,
 # $(5) report name
@@ -191,7 +194,8 @@ GLS_MODELS   := rtl/common/gib_ram_1p.sv rtl/common/gib_ram_1r1w.sv dv/gls/faker
 GLS_RTL_FLISTS := rtl/pkg/gib_pkg.f rtl/if/gib_if.f rtl/common/gib_common_a.f \
                   rtl/common/gib_common_b.f rtl/port/gib_port.f rtl/xbar/gib_xbar.f \
                   rtl/bank/gib_bank.f rtl/mem/gib_mem.f rtl/prefetch/gib_prefetch.f \
-                  rtl/regs/gib_regs.f rtl/maint/gib_maint.f rtl/top/gib_top.f
+                  rtl/regs/gib_regs.f rtl/pwr/gib_pwr.f rtl/maint/gib_maint.f \
+                  rtl/top/gib_top.f
 GLS_TIMEOUT  ?= 1800
 GLS_RTL_OUT  ?= $(SYN_ROOT)/build/gls/rtl
 
