@@ -66,8 +66,9 @@ class gib_test_base;
     conflict_lines.push_back(env.line_addr(b, s, 64 + t));
   endfunction
 
-  // A random legal burst for port p over the windows above
-  function gib_dv_agents_pkg::gib_axi_txn rand_txn(int unsigned p, bit allow_write);
+  // A random legal burst for port p over the windows above (a private window of priv_bytes)
+  function gib_dv_agents_pkg::gib_axi_txn rand_txn(int unsigned p, bit allow_write,
+                                                   longint priv_bytes = 32768);
     bit          wr;
     int unsigned k;
     longint      lo;
@@ -79,7 +80,7 @@ class gib_test_base;
       span = 4096;
     end else if (k < 65 || conflict_lines.size() == 0) begin
       lo   = priv_base + longint'(p) * 40'h10_0000;
-      span = 32768;
+      span = priv_bytes;
     end else begin
       lo   = conflict_lines[$urandom%conflict_lines.size()];
       span = 64;

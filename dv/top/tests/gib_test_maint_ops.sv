@@ -96,23 +96,7 @@ class gib_test_maint_ops extends gib_test_maint_base;
   // (priv_span bytes) and the conflict lines, in partition TPART
   function gib_dv_agents_pkg::gib_axi_txn trf_txn(int unsigned p, bit allow_write);
     gib_dv_agents_pkg::gib_axi_txn t;
-    bit                            wr;
-    int unsigned                   k;
-    longint                        lo;
-    longint                        span;
-    wr = allow_write && (($urandom % 100) < wr_pct);
-    k  = $urandom % 100;
-    if (k < 35) begin
-      lo   = hot_base;
-      span = 4096;
-    end else if (k < 65 || conflict_lines.size() == 0) begin
-      lo   = priv_base + longint'(p) * 40'h10_0000;
-      span = priv_span;
-    end else begin
-      lo   = conflict_lines[$urandom%conflict_lines.size()];
-      span = 64;
-    end
-    t             = env.seq.rand_burst(wr, lo, span);
+    t             = rand_txn(p, allow_write, priv_span);
     t.user[14:12] = 3'(TPART);
     return t;
   endfunction
