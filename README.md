@@ -89,7 +89,8 @@ are the named parameter sets of `rtl/pkg/gib_pkg.sv`.
 ## How to run
 
 Tools: Verilator 5.052, slang, Verible (`verible-verilog-format`), Yosys with `read_slang`, GNU
-make and g++; for synthesis and layout the OpenROAD flow scripts (`$FLOW_HOME`, platform
+make and g++; SymbiYosys (`sby`, with `yosys-smtbmc` and Yices) for the proofs; for synthesis
+and layout the OpenROAD flow scripts (`$FLOW_HOME`, platform
 asap7), and Icarus Verilog for the gate-level test. All outputs go under `build/`.
 
 ```
@@ -100,7 +101,9 @@ make elab            # Yosys: no undriven net, unintended latch, combinational l
 make synth [CONFIG=name]  # synthesis (ASAP7) and corner timing; default the main configuration
 make pnr             # layout of the smallest configuration (whole, or unit by unit)
 make gls             # gate-level test of a synthesized netlist in Icarus (make gls-rtl: on RTL)
-dv/mutants/run.sh dv/mutants/cells.tsv   # deliberate one-line faults, each on a copy
+make formal          # SymbiYosys proofs of small control blocks (dv/formal/)
+make coverage        # line, branch and test-plan cover points of rtl/ (every test, instrumented)
+make mutants         # deliberate one-line faults (dv/mutants/*.tsv), each on a copy
 ```
 
 Add `-j$(nproc)` to run the checks in parallel; the C++ compile jobs of the test builds share
@@ -121,9 +124,9 @@ The test command line that CI uses:
 make test
 ```
 
-CI (`.ci/run`) checks the tools and runs `make elab`, `make test` and `make lint` together in one
-`make -k -j$(nproc) --output-sync=target elab test lint`, so that the three share the cores; each
-still prints its own summary, and CI fails if any of them fails.
+CI (`.ci/run`) checks the tools and runs `make elab`, `make test`, `make lint` and `make formal`
+together in one `make -k -j$(nproc) --output-sync=target elab test lint formal`, so that they
+share the cores; each still prints its own summary, and CI fails if any of them fails.
 
 ## Features that work today
 
@@ -160,14 +163,18 @@ Built, and run end to end by the top-level tests in both configurations (`make t
   CLR, EOR, SET, SMAX, SMIN, UMAX, UMIN, both endiannesses, 1 to 8 bytes), AtomicSwap (1 to
   8 bytes) and AtomicCompare (2 to 32 bytes) executed at the home bank as read, compute,
   write under a line lock (two lock entries, so back-to-back atomics to different lines run
-  at one per four cycles), atomics on misses and behind victims, illegal forms answered
-  SLVERR without writing; exclusive monitor (`CFG.excl_entries` entries of {port, ID,
+  at one per four cycles; an atomic enters the pipeline only when a lock entry is sure, and
+  requests to a locked line wait for its release), atomics on misses and behind victims,
+  illegal forms answered SLVERR without writing (R beats exactly when AWATOP[5] is set,
+  reserved type-11 encodings included); exclusive monitor (`CFG.excl_entries` entries of {port, ID,
   64-byte granule}, oldest replaced first) with EXOKAY.
 - Maintenance: the engine (`rtl/maint/`) takes clean, invalidate and clean-invalidate by
   address range (split per bank), by set and way and for the whole cache, and way shutdown
   and power-up, from the register block; the banks take its steps in the tag pipeline after
   fills and replays (dirty lines written back through the victim buffer, an invalidate of a
-  dirty line discards it).
+  dirty line discards it); a shut-down way's RAMs are powered down by the power controller
+  and its tags swept at power-up; a miss whose enabled ways are all off allocates in the ways
+  that are on.
 - Memory interface (`rtl/mem/`): read ID = global MSHR index, R beats interleaved in any order
   and accepted every cycle, whole-line fills never backpressured; writebacks with write ID =
   global victim entry and a write-response ledger; AR and AW/W channels independent (a
@@ -189,17 +196,28 @@ Built, and run end to end by the top-level tests in both configurations (`make t
   performance counters with snapshot and clear; `irq` from a `pclk` flop. `sw/` holds the C
   register header and a driver (maintenance, way shutdown, quiesce policy, error logs,
   counter snapshot).
-- Power and quiesce controller (`rtl/pwr/`): per-bank and prefetcher clock gates with idle
-  counters and early wake, retention with its wake time, Q-channel device states, clean-first
-  policy and per-bank clean status; built and tested on its own (`pwr_*` unit tests), not
-  yet wired into the top (see Known issues).
-- Top level `gib_l2c_top` (`rtl/top/`) with flat ports in both configurations.
+- Power and quiesce controller (`rtl/pwr/`), wired at the top: every bank runs on its own
+  gated clock and the prefetcher on another (one `gib_clock_gate` each, idle counters, early
+  wake from the ports' registered bank decode, so a gated bank costs no hit latency; gating
+  is on after reset); SRAM retention on long idle and on quiesce with the programmable wake
+  time; way power from the way enables and the maintenance engine's way shutdown (a shut-down
+  way's RAMs lose power); Q-channel device states (run, request, stopped, exit, denied,
+  continue) with QREQn synchronised into `clk`, drain of every port's accepted transactions,
+  deny while requests wait (policy), clean-first or retain-dirty policy through the
+  maintenance engine, per-bank dirty-line status; QACTIVE from the ports' pending work
+  (`qactive` has a path from `s_arvalid`/`s_awvalid`, to be constrained at integration).
+- Top level `gib_l2c_top` (`rtl/top/`) with flat ports in both configurations; no unit is tied
+  off.
 - Verification (`dv/`): unit testbenches of the common cells, the port, the crossbars, the
   memory interface, the bank, the prefetcher, the register block, the atomics unit, the
   maintenance engine and the power controller, each with its reference model; a top-level
-  testbench with AXI master agents on every port, an AXI memory slave model, an APB agent,
-  a transaction-level reference model of the memory image, atomic and exclusive models, a
-  scoreboard, covergroups and bound checkers on every AXI channel of the top.
+  testbench with AXI master agents on every port, an AXI memory slave model, APB and
+  Q-channel agents, a transaction-level reference model of the memory image, atomic and
+  exclusive models, a scoreboard, covergroups, probes with cover counters for the races, and
+  bound checkers on every AXI channel of the top. Formal proofs (`make formal`) of the bank
+  credits, the MSHR allocator, the prefetch buffer, the Q-channel state machine and the
+  crossbar arbiter, each property also run in Verilator (`fv_sim`); coverage (`make
+  coverage`); deliberate-fault tables (`make mutants`).
 
 ## Measured results
 
@@ -212,106 +230,157 @@ Each figure is printed and checked by the test named, in the main configuration
 | hit bandwidth, four ports, line reads over all banks | at least 85% of peak | 1.000 of peak on each port | `top_perf_hit_bw` |
 | miss bandwidth on the master R channel, 150-cycle memory | at least 24 B/cycle | 25.42 B/cycle | `top_perf_miss_bw` |
 | write throughput, four ports of full-line writes to resident lines | at least the 1.000 lines/cycle of the design before the write data buffer | 1.000 lines/cycle (W-channel peak) | `top_perf_wr_bw` |
-| prefetch benefit on the project's four-core kernel (`dv/tests/cases/`) | demand misses down at least 40%, accuracy at least 70% | 43.7% fewer demand misses at 99.0% accuracy | `top_perf_prefetch` |
-| clock gate closing after the last activity (power controller unit, not wired) | at most 16 cycles | 10 cycles | `pwr_cg_idle` |
-| QREQn low to QACCEPTn low, clean idle cache (power controller unit, not wired) | at most 64 cycles | 8 cycles | `pwr_q_accept` |
+| prefetch benefit on the project's four-core kernel (`dv/tests/cases/`) | demand misses down at least 40%, accuracy at least 70% | 43.5% fewer demand misses at 99.1% accuracy (prefetcher on its gated clock) | `top_perf_prefetch` |
+| read hit latency with clock gating on and the bank's gate closed before each AR | at most 10 cycles | 10 cycles | `top_perf_hit_latency_gated` |
+| bank clock gated after the last activity, default setting (every bank and the prefetcher) | at most 16 cycles | 9 cycles | `top_perf_clock_gate` |
+| QREQn low to QACCEPTn low, clean idle cache (both quiesce policies) | at most 64 cycles | 8 cycles | `top_perf_qaccept` |
+| back-to-back atomics to different lines of one bank, per cycle in which an atomic waits at the bank | at least 1 per 4 cycles | 0.2500 (1,440 atomics; smallest configuration also 0.2500) | `top_perf_atomic` |
+| whole-cache clean of a clean cache (maintenance chapter: sets + 8 cycles per bank) | at least one set per cycle per bank | 264 cycles for 256 sets (0.970 sets/cycle, on the chapter's limit) | `top_maint_whole` |
+| whole-cache clean of a dirty cache | limited by the master write bandwidth | 31.95 B/cycle, 0.998 of the 32 B/cycle W peak | `top_maint_whole` |
 
 Synthesis (ASAP7, clock 2 ns, timed before placement without wire parasitics):
 
 - Smallest configuration, whole block (`make synth CONFIG=dramless_client`, units kept as
-  blocks for the per-unit figures): 250,240 cells, 36,622 flops, 157 RAM macros (18
-  fakeram7_64x256, 8 fakeram7_128x64, 123 fakeregfile_32x46, 8 fakeregfile_64x64), area
-  75,973 um2. Per unit: bank 73,423 cells (9,570 flops, 62 macros) each of two; port 19,236
-  and 19,172; prefetcher 34,710; register block 13,831; memory interface 8,513; request
-  crossbar 5,159; response crossbar 769; top glue 2,007. Before this release's datapath work
-  the same target gave 458,923 cells. Timing: worst setup slack -158.9 ps at the slow corner
-  (259 endpoints, all on the bank's response-buffer read address, see Known issues), hold
-  +47.9 ps; fast corner setup +547.4 ps, hold -1.9 ps on register-file macro inputs before
-  clock-tree synthesis.
-- Units in the main configuration (`make synth-unit UNIT=<unit> CONFIG=datacenter_nvme`):
-  port 37,912 cells, setup +39.6 ps and hold +47.1 ps; request crossbar 18,956 cells, setup
-  +91.2 ps; memory interface 25,550 cells, setup +413.5 ps (with the RAM wrappers' earlier
-  4,096-bit flop limit).
-- Gate-level: `make gls` fails on this netlist (see Known issues).
+  blocks for the per-unit figures; tree of this release before its last atomics changes):
+  251,732 cells, 36,856 flops, 157 RAM macros (18 fakeram7_64x256, 8 fakeram7_128x64, 123
+  fakeregfile_32x46, 8 fakeregfile_64x64), area 76,194 um2. Per unit: bank 74,436 and 74,451
+  cells (9,650 flops, 62 macros each); port 19,224 and 18,463; prefetcher 34,755; register
+  block 13,532; memory interface 8,506; request crossbar 5,159; response crossbar 769; top
+  glue with the power controller and maintenance engine 2,437. Timing: worst setup slack
+  -142.1 ps at the slow corner (26 endpoints, the bank response buffer's read schedule into
+  the other bank's response RAM address, see Known issues), hold +47.9 ps; fast corner setup
+  +539.0 ps, hold -1.9 ps on register-file macro inputs before clock-tree synthesis.
+- Main configuration, whole block (`make synth`, the tree at the start of this release: before
+  the power controller was wired and before the response-buffer retiming; 104 minutes with
+  technology mapping in three parallel jobs): 982,590 cells, 136,044 flops, 524 RAM macros (136
+  fakeram7_256x256, 136 fakeram7_256x32, 219 fakeregfile_32x46, 29 fakeregfile_64x64, 4
+  fakeregfile_128x64), area 577,096 um2. Per unit: bank 157,911 to 159,060 cells (21,396
+  flops, 117 macros) each of four; port 37,638 to 38,562 each of six; prefetcher 64,490;
+  request crossbar 18,956; register block 16,230; memory interface 10,721; response crossbar
+  5,162; top glue 2,965. Timing: worst setup slack -631.2 ps at the slow corner (36,074
+  failing endpoints over both corners; the ten worst from the bank response buffer's read
+  pointer `u_rsp.frp_q` through the response crossbar into a port's reorder buffer), hold
+  +47.9 ps; fast corner setup +422.4 ps (input-to-ready paths), hold -1.9 ps on register-file
+  macro inputs before clock-tree synthesis.
+- Gate-level (`make gls`, Icarus, the smallest configuration's synthesized netlist started
+  from X): passes; reset leaves every control output known and the directed write/read
+  sequence on port 0 matches.
+
+Layout (`make pnr-unit UNIT=<unit>`, smallest configuration, stock OpenROAD flow, timed after
+routing with extracted parasitics at both corners):
+
+| unit | cells | result | setup WC / BC | hold WC / BC |
+|---|---|---|---|---|
+| memory interface (`mem_if`) | 8,602 | routed, 0 router violations | +453.7 / +636.5 ps | +92.2 / +46.8 ps |
+| register block (`regs`, clk and pclk) | 13,531 | routed, 0 router violations | +1,020.5 / +1,208.6 ps | +89.0 / +45.4 ps |
+| request and response crossbars | 5,159 / 769 | die sized for the pin count; runs started, not finished for this release | - | - |
+The bank, port and prefetcher were not laid out (see Known issues).
+
+Verification figures:
+
+- `make formal`: 5 proofs (7 tasks) by k-induction, all pass, in about 35 s; `fv_sim` runs the
+  same properties in Verilator.
+- `make coverage` (every registered test on instrumented models, 21 minutes at `-j2`): lines
+  99.0% (3,668 of 3,705), branches 98.5% (1,584 of 1,608) of `rtl/`, 109 lines and 56
+  branches excluded with reasons (`dv/coverage/exclusions.txt`), test-plan cover points 35 of
+  35 hit. Verilator counts statements in procedural blocks and `?:` arms only, not the about
+  1,100 continuous assignments; toggle coverage is not measured.
+- `make mutants`: RTL table (`dv/mutants/rtl.tsv`, 30 faults over 12 unit folders, 15 in
+  control logic) 29 killed and 1 proved equivalent; common cells (`dv/mutants/cells.tsv`, 19)
+  18 killed and 1 waived with its reason. The mutant tables are deliberate test bugs, each
+  applied to a copy only.
 
 ## Known issues
 
-Not built or not wired yet, and what stands in their place at the top level
-(`doc/integration.rst`, Units not built yet and tied outputs):
-
-- Power and quiesce controller: built (`rtl/pwr/`, `doc/power.rst`) and unit-tested, not
-  wired into the top: no clock gating (`test_en` unused), no retention, every way's RAMs
-  powered (a way shut down by maintenance is out of use in the banks but stays powered);
-  `qacceptn` rises after the reset tag sweep and never falls, `qdeny` follows a low `qreqn`
-  (every quiescence request is denied), `qactive` is 1. Wiring it needs a registered
-  in-flight signal from each port (`doc/power.rst`, integration plan). So the read-hit
-  latency with a gated bank, the gating and QACCEPTn figures at the top level, retention and
-  quiesce with the clean-first policy are not measured at the top.
-- Maintenance at the top level is checked only by the top-level maintenance tests listed in
-  `doc/testplan.rst`; a way power-up's tag sweep runs in the banks, but with the power
-  controller absent the way's RAMs never lose their contents.
-- Coverage, formal and mutant targets are not in the flow yet; only the common cells'
-  mutant table (`dv/mutants/cells.tsv`, run by `dv/mutants/run.sh`) has been run: 18 of 19
-  killed, the survivor changes the RAM model only for an access in retention, which its
-  checker forbids.
-
 Tests listed in `dv/tests/known_failing.txt` (they run in `make test` and are reported apart):
 
-- `top_atomic_illegal`, `top_atomic_illegal_client`: a reserved AWATOP encoding (type 11
-  with an operation other than swap or compare) is answered SLVERR on B without an R beat;
-  the atomics chapter answers SLVERR on R for it, the port chapter sends R only for atomics
-  that return data. The specification is to be made one; the other illegal forms pass.
-- `top_apb_config_client`: in the smallest configuration two ports writing one bank with
-  port weights 3:1 and 1:4 share its grants about 2:1 either way instead of 3:1 and 1:4
-  (equal weights give 1:1; the main configuration matches the weights). Not yet known
-  whether the crossbar or the test's stimulus (a port that cannot request at every grant)
-  is at fault.
+- `top_apb_config_client`: in the smallest configuration no AXI stimulus keeps a heavily
+  weighted port requesting bank 0 at every grant (with writes its 4 write slots equal the
+  bank's 4 write data buffer entries; with single-beat reads, now used, its 8 read slots run
+  out), so the test's premise (both ports requesting in at least 95% of the grants) fails at
+  0.74, while the measured shares (0.679 and 0.265 for weights 3:1 and 1:4) are within the
+  tolerance. A per-cycle trace at the crossbar shows the weighted round-robin as specified,
+  and the arbiter's no-starvation bound is proved (`make formal`).
 
 Targets and sign-off not met or not measured:
 
 - Cell budget (architecture, Storage: at most 200,000 cells for the smallest configuration
   and 60,000 for a unit laid out on its own) is missed after two attempts: the datapath
-  redesign (line data in RAM wrappers, header-only pipeline, one tag RAM per bank) took the
-  block from 458,923 to 357,809 cells, and mapping arrays above 511 bits onto register-file
-  macros took it to 233,580 (`make synth CONFIG=dramless_client`, tree before the bank's
-  maintenance step unit). The bank is the unit over its limit: 71,521 cells alone (`make
-  synth-unit UNIT=bank CONFIG=dramless_client`), of which the atomics unit is about 18,600;
-  the data array's ECC logic, the MSHR file and the tag pipeline follow. The port (20,205),
-  prefetcher (34,785), memory interface, crossbars and register block are under it.
-- Timing before placement: the smallest configuration misses setup at the slow corner on
-  the bank's response-buffer read path (`u_rsp.frp_q` to `out_kind_q`/`out_addr_q`, a
-  high-fanout decode; -24 ps flat, -133 ps before the RAM mapping change); not yet fixed in
-  the RTL. The new register-file macro inputs miss hold by up to 1.9 ps at the fast corner
-  before clock-tree synthesis (hold repair in the layout flow is expected to fix it; no
-  layout was run on this RTL).
-- `make gls` fails on the final netlist of the smallest configuration: `s_rvalid` is X from
-  three cycles after the reset release (the same test passed on the netlists of this
-  session's earlier trees, before the atomics and maintenance steps were in the bank); the
-  X source is not yet found. `make gls-rtl` is not affected.
-- `make pnr` was not run on this RTL. The layout started at the session's start on the
-  previous tree (its port unit, 40,000 cells) was stopped in detailed routing to free memory
-  for the main configuration's synthesis.
-- `make synth` of the main configuration did not complete: one attempt ran 62 minutes (most
-  of it in ABC technology mapping of the flattened top, on a loaded machine) and was stopped
-  to land; only its units have been synthesized in that configuration (figures above).
-- CI time: `.ci/run` on a clean clone with an empty HOME, pinned to two cores, passed in
-  1,199 s (20.0 minutes; lint 88 of 88, test 341 passed with 3 known failing, elab 2 of 2)
-  against the ten-minute aim (27.4 minutes before this release, with fewer tests). Verilator
-  builds of 24 testbench models still dominate, then Yosys' structural check of the main
-  configuration in elab.
-- Weaknesses found and left: in the main configuration, when the replay queue fills with
-  writes waiting for data credits, reads stop behind them too (the replay admission rule;
-  `bank_wdbfull` prints it); a line being cleaned by maintenance makes read hits to it wait
-  for the writeback's response; requests that meet an atomic's line lock retry at once
-  instead of waiting for its release; a dirty line with a poisoned word fails every atomic
-  to it until the word is rewritten; a failed AtomicCompare writes the line back unchanged
-  and marks it dirty; prefetch events with an 8-bit stored latency above 255 cycles give an
-  early timely-request time; `PFE_PF_USELESS` is not sent when a prefetched line is
-  invalidated by maintenance or an error; the prefetch benefit margin is 3.7 points on one
+  redesign took the block from 458,923 to 357,809 cells and mapping arrays above 511 bits onto
+  register-file macros to 233,580 (the best figure, before the atomics unit and the
+  maintenance steps were in the bank); this release's tree gives 251,732. The bank is the
+  unit over its limit (74,436 cells in the whole-block run; 71,521 alone on the earlier tree,
+  of which the atomics unit is about 18,600).
+- Setup timing before placement (smallest configuration): -142.1 ps at the slow corner on
+  26 endpoints, from the bank response buffer's read-schedule register (`u_rsp.frp_s_q`)
+  through the response crossbar's ready into the other bank's response RAM read address. The
+  second attempt (head decode and next read precomputed in registers, a copy of the pointer
+  for the schedule) met it at +45.8 ps on one tree and misses it on the final one: the last
+  two gates drive the address pins of 12 register-file macros, which technology mapping
+  sizes without their load. Driving the macro address from a register needs a read one cycle
+  earlier; not done. Fast-corner hold -1.9 ps on macro inputs before clock-tree synthesis
+  (repaired in layout, as the routed units show).
+- `make pnr` is not complete: the memory interface and the register block are routed with
+  no router violation and no negative slack at either corner (the crossbars' first runs stopped at pin placement, their die too small for their
+  pins; rerun with a pin-sized die and not finished for this release); the bank
+  (74,000 cells, over the 60,000 a unit may have, and about 18 GB and several hours of
+  routing by the tool notes), the port and the prefetcher were not laid out in this release.
+- Main configuration timing before placement: -631.2 ps at the slow corner on the bank
+  response-buffer path (measured on the tree before this release's retiming of that path,
+  which the smallest configuration shows is not enough); the ten worst paths and the figures
+  are under Measured results. Its synthesis takes 104 minutes, almost all technology mapping
+  of the four banks: each bank's tag pipeline maps slowly because the pseudo-LRU state
+  (`gib_plru`, 256 sets x 15 bits, 3,840 flops read at two indices) is in flops, under the
+  wrappers' 4,096-bit limit; moving it into a RAM wrapper is not done.
+- CI time: `.ci/run` on a clean clone with an empty HOME, pinned to two cores of a loaded
+  machine, passed in 1,018 s (17.0 minutes: lint 88 of 88, test 374 passed with 1 known
+  failing, elab 2 of 2, formal 5 of 5) against the ten-minute aim, after two attempts (27.4
+  minutes before the first, 20.0 after it; this release adds the unit builds at -Og, the
+  top-level build with bounded alias analysis, elaborations first, and 33 more tests). The
+  main configuration's top-level build and tests and its Yosys check in elab dominate.
+- Coverage, formal and mutants run as make targets; only `formal` is in CI (`.ci/run`):
+  coverage (about 36 minutes of CPU) and mutants (about 18 minutes at two jobs) would take CI
+  past the half-hour aim on two cores.
+- Whole-cache clean of a clean cache: 264 cycles for the 256 sets of a bank (0.970 sets per
+  cycle with the 8-cycle start; one set per cycle once running), exactly the maintenance
+  chapter's limit of sets + 8 cycles (`top_maint_whole`).
+- Back-to-back atomics run at exactly the floor of one per four cycles (two lock entries),
+  with no margin; an atomic can still be delayed while a same-set write takes every free
+  pipeline slot (the same-set hazard retries at once for every kind of request).
+
+Weaknesses found and left:
+
+- In the main configuration, when the replay queue fills with writes waiting for data
+  credits, reads stop behind them too (the replay admission rule; `bank_wdbfull` prints it).
+- A line being cleaned by maintenance makes read hits to it wait for the writeback's
+  response.
+- Prefetch events with an 8-bit stored latency above 255 cycles give an early timely-request
+  time; `PFE_PF_USELESS` is not sent when a prefetched line is invalidated by maintenance or an
+  error (the maintenance chapter sends none); the prefetch benefit margin is 3.5 points on one
   seed.
+- Power: the QREQn race test drops QREQn at three points of its window per policy, not at
+  every cycle; reset during a quiesce and wake causes other than a demand read (a maintenance
+  request, a prefetch flit) have no top-level test.
+- Coverage: the largest uncovered logic is in the bank's hazard decisions (an unarmed
+  exclusive write with the response buffer full, an illegal atomic or one whose own fetch got
+  a memory error, a fill or scrub dropped, replays for a full response buffer), prefetch
+  events for an atomic that hits a prefetched line, an atomic on a dirty line with an
+  uncorrectable word, the error counter saturating, and Q_EXIT back to Q_STOPPED
+  (`build/coverage/.../uncovered.txt` after `make coverage`).
+- Formal: the proofs assume the neighbouring units' rules (demand reserve, release after
+  fill, sequencer answers), which bound checkers assert at run time; FIFO data order and the
+  plain round-robin arbiter have no proof of their own. The one equivalent mutant is proved
+  with a SymbiYosys miter (`dv/mutants/equiv.sh`), not eqy or mcy, which cannot match its RAM
+  read register.
 
 Behaviour to know:
 
+- Clock gating is on after reset (`cg_enable` = 1, 8 idle cycles); retention on long idle is
+  off; the quiesce policy keeps dirty lines in retention unless `q_clean_first` is set.
+- A dirty line with a poisoned word fails every atomic to it (SLVERR) until a write covers
+  the word (atomics chapter).
+- `qactive` is combinational from `s_arvalid`/`s_awvalid` (the Q-channel rule that QACTIVE
+  shows a waiting request without a clock); constrain it at integration.
 - The request crossbar takes each port's flits in order, so a port whose head flit waits for
   a bank's credit blocks its later flits to other banks.
 - The prefetcher is on after reset (`PF_CTRL.PF_ENABLE` resets to 1).
