@@ -780,11 +780,12 @@ Limitations
   ``rd_ret_o`` and not taken; under long port backpressure a writeback is delayed (fills
   never wait for the victim buffer).
 
-Not built yet
--------------
+Maintenance and atomics in the bank
+-----------------------------------
 
-Maintenance operations are not in the bank yet: ``maint_i.req_ready`` stays low. The
-atomics and exclusives unit is built in (:doc:`atomic`, Integration with the bank).
+Maintenance operations are taken by the bank's maintenance step unit (``gib_bank_maint``,
+:doc:`maint`, Bank side); the atomics and exclusives unit is built in (:doc:`atomic`,
+Integration with the bank).
 
 Figures and how they are checked
 --------------------------------

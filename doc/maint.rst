@@ -309,15 +309,12 @@ free-running ``clk`` and connects:
 - With the power controller: ``maint_hold`` from it; ``maint_busy`` = ``busy``;
   ``q_clean_req`` from it; ``q_clean_done`` to it; ``way_off`` to it; ``way_pwr_on`` =
   ``pwr_bank[0].way_power_en`` (the same value goes to every bank).
-- Remove the tie-offs that stand in for the engine (``maint_busy`` = 0, ``way_off`` = 0,
-  ``q_clean_done`` = ``q_clean_req``, the maintenance interfaces' ``req_valid`` = 0).
 - Bind ``gib_maint_engine_chk`` (``dv/assert/maint/``) to the engine; it also checks every
   ``gib_maint_if``.
 
-The banks must take operations before the engine is connected with real commands: until the
-bank's maintenance step unit exists (``maint_i.req_ready`` low), a command other than an
-empty range, a no-op way command or a refused shutdown never completes, and a quiesce with
-``q_clean_first`` set on a dirty cache waits forever.
+All of this is wired: the engine, the banks' maintenance step units and the power
+controller's hold, quiesce clean and way power are connected in ``gib_l2c_top``; no
+maintenance signal is tied to a fixed value.
 
 Bank side
 ---------

@@ -207,9 +207,10 @@ Error event queue
 A failed fill and a failed B may form their events in the same cycle. Each source has its
 own ``gib_fifo`` of four events; a round-robin arbiter sends one event a cycle on
 ``err_o`` (valid only, one cycle after it forms at the earliest). An event that finds its
-queue full is dropped and counted in a saturating 16-bit ``drop_count``; the register
-block that reads the count and takes the events is not built yet, so at the top level the
-events and the count have no destination (see :doc:`integration`).
+queue full is dropped and counted in a saturating 16-bit ``drop_count``. At the top level
+the events go to the register block's memory error logs and counters; ``drop_count`` has no
+register and is left unconnected, so a dropped event is seen by software only as a missing
+log entry.
 
 Latency and throughput
 ----------------------
