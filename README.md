@@ -267,13 +267,15 @@ Synthesis (ASAP7, clock 2 ns, timed before placement without wire parasitics):
   sequence on port 0 matches.
 
 Layout (`make pnr-unit UNIT=<unit>`, smallest configuration, stock OpenROAD flow, timed after
-routing with extracted parasitics at both corners):
+routing with extracted parasitics at both corners; run on this release's first tree, whose
+memory interface, crossbars and register block are unchanged since):
 
 | unit | cells | result | setup WC / BC | hold WC / BC |
 |---|---|---|---|---|
 | memory interface (`mem_if`) | 8,602 | routed, 0 router violations | +453.7 / +636.5 ps | +92.2 / +46.8 ps |
 | register block (`regs`, clk and pclk) | 13,531 | routed, 0 router violations | +1,020.5 / +1,208.6 ps | +89.0 / +45.4 ps |
-| request and response crossbars | 5,159 / 769 | die sized for the pin count; runs started, not finished for this release | - | - |
+| request crossbar (`req_xbar`, die sized for its 3,029 pins) | 5,159 | routed, 0 router violations | +303.0 / +558.7 ps | +107.1 / +53.1 ps |
+| response crossbar (`rsp_xbar`) | 769 | run started, not finished for this release | - | - |
 The bank, port and prefetcher were not laid out (see Known issues).
 
 Verification figures:
@@ -320,9 +322,10 @@ Targets and sign-off not met or not measured:
   sizes without their load. Driving the macro address from a register needs a read one cycle
   earlier; not done. Fast-corner hold -1.9 ps on macro inputs before clock-tree synthesis
   (repaired in layout, as the routed units show).
-- `make pnr` is not complete: the memory interface and the register block are routed with
-  no router violation and no negative slack at either corner (the crossbars' first runs stopped at pin placement, their die too small for their
-  pins; rerun with a pin-sized die and not finished for this release); the bank
+- `make pnr` is not complete: the memory interface, the register block and the request
+  crossbar are routed with no router violation and no negative slack at either corner (the
+  crossbars' first runs stopped at pin placement, their die too small for their pins; the
+  response crossbar's rerun with a pin-sized die did not finish for this release); the bank
   (74,000 cells, over the 60,000 a unit may have, and about 18 GB and several hours of
   routing by the tool notes), the port and the prefetcher were not laid out in this release.
 - Main configuration timing before placement: -631.2 ps at the slow corner on the bank
@@ -333,7 +336,7 @@ Targets and sign-off not met or not measured:
   (`gib_plru`, 256 sets x 15 bits, 3,840 flops read at two indices) is in flops, under the
   wrappers' 4,096-bit limit; moving it into a RAM wrapper is not done.
 - CI time: `.ci/run` on a clean clone with an empty HOME, pinned to two cores of a loaded
-  machine, passed in 1,018 s (17.0 minutes: lint 88 of 88, test 374 passed with 1 known
+  machine, passed in 919 s (15.3 minutes: lint 88 of 88, test 374 passed with 1 known
   failing, elab 2 of 2, formal 5 of 5) against the ten-minute aim, after two attempts (27.4
   minutes before the first, 20.0 after it; this release adds the unit builds at -Og, the
   top-level build with bounded alias analysis, elaborations first, and 33 more tests). The
