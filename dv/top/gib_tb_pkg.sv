@@ -140,6 +140,9 @@ package gib_tb_pkg;
   `include "dv/top/tests/gib_test_wbatch_regs.sv"
   `include "dv/top/tests/gib_test_snoop_new.sv"
   `include "dv/top/tests/gib_test_snoop_l1new.sv"
+  `include "dv/top/tests/gib_test_track_new.sv"
+  `include "dv/top/tests/gib_test_excl_new.sv"
+  `include "dv/top/tests/gib_test_wbpwr_new.sv"
   /* verilator lint_on WIDTHTRUNC */
   /* verilator lint_on WIDTHEXPAND */
 
@@ -560,6 +563,9 @@ package gib_tb_pkg;
         gib_test_base t_snoop;
         t_snoop = new_snoop_test(name, env);
         if (t_snoop == null) t_snoop = new_snoop_l1_test(name, env);
+        if (t_snoop == null) t_snoop = new_track_test(name, env);
+        if (t_snoop == null) t_snoop = new_excl_test(name, env);
+        if (t_snoop == null) t_snoop = new_wbpwr_test(name, env);
         return t_snoop;
       end
     endcase

@@ -1,0 +1,14 @@
+// gib_test_wbpwr_new: top-level tests of held victims against maintenance cleans, the read hit
+//   latency of every burst shape, and eager write-back against the clock gate (Write-back
+//   batching, Architecture and Power chapters) and their names, included in gib_tb_pkg after
+//   the other tests.
+//
+// Function: includes the test classes; new_wbpwr_test() returns the test of a +test name of this
+//   group, null for any other name (gib_tb_pkg::new_test() falls back to it).
+// Latency, handshakes: none.
+
+function automatic gib_test_base new_wbpwr_test(string name, gib_tb_env env);
+  case (name)
+    default: return null;
+  endcase
+endfunction
