@@ -649,7 +649,7 @@ made at T4 from the pass's final action; lookups are at T3.
   **Decision (arming at T4, whatever the data outcome):** arming is ordered with the read in
   the pipeline, so a write that follows the read always disarms after it; an error found
   later in the data does not disarm (no other write has come between; the master sees the
-  error on R). This replaces the rule "not armed on an error" of :ref:`atomic-flits`.
+  error on R).
 - **Exclusive write** (``OP_EXCL_WRITE``), at T3: armed when the entry of {port, ID} is
   valid and holds the write's line. With the parameter ``EXCL_MATCH_ACCESS`` = 1 (the
   unit's default) the entry must also equal {``byte_first``, ``byte_last``, ``size``} of the
@@ -830,8 +830,8 @@ Changes needed outside ``rtl/atomic/``
 - The bank files named in the list above; ``gib_mshr_file``: an MSHR that accepts no
   secondary target.
 - :ref:`atomic-flits` (interfaces chapter): monitor replacement is oldest first, not round
-  robin; disarm by writes of other {port, ID} (own writes keep the entry); an exclusive
-  read is armed at T4 whatever its data outcome; clean-invalidate does not disarm.
+  robin; disarm by writes of other {port, ID} (own writes keep the entry);
+  clean-invalidate does not disarm.
 
 Checkers
 --------

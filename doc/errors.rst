@@ -60,7 +60,7 @@ whether it raises the interrupt by default.
    * - Memory read error (``RRESP`` SLVERR or DECERR on any beat of a fill)
      - Every merged target gets the error: reads the fill's code (SLVERR or DECERR) on
        every beat; writes SLVERR on B; an atomic waiting on its own fetch SLVERR on R
-       and B; an exclusive read is not armed
+       and B; an exclusive read is armed as usual
      - Line not installed; the reserved way stays invalid; merged write bytes discarded
      - ``ERR_MEM_READ``; memory read counter
      - status bit, enable 0

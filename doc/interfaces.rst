@@ -395,9 +395,9 @@ accesses) are monitored per bank with a granule of one line.
   the AXI rules for exclusive accesses (total size a power of two of at most 128 bytes,
   address aligned to it, at most 16 beats). The bank performs it as a read (hit or
   miss), arms the monitor entry of ``(port, axi_id)`` with ``line_addr`` when the data
-  is returned, and returns ``RESP_EXOKAY`` in every 128-bit response of the return. If an
-  uncorrectable error or a memory error affects the return, the entry is not armed and
-  the affected responses are SLVERR (DECERR from memory stays DECERR), the others OKAY.
+  is returned, and returns ``RESP_EXOKAY`` in every 128-bit response of the return. The
+  entry is armed whatever the data outcome; the affected responses are SLVERR (DECERR
+  from memory stays DECERR), the others EXOKAY.
 - ``OP_EXCL_WRITE``: an AW with ``AWLOCK`` = 1, ``AWATOP`` = 0, under the same size rules.
   In the pass that performs or merges the write (T3), the bank checks for an armed entry
   of ``(port, axi_id)`` with ``line_addr``. Armed: the write is performed as an ordinary
@@ -736,7 +736,8 @@ Event kinds and when a bank sends them (demand = any flit from a port):
   releases the prefetch buffer, the paper's flow 4).
 - ``PFE_PF_USEFUL``: a prefetched line used by a demand access that may not train
   (``no_prefetch`` set), or a demand that merged into a prefetch MSHR.
-- ``PFE_PF_USELESS``: a line with the prefetched bit set is evicted or invalidated.
+- ``PFE_PF_USELESS``: a line with the prefetched bit set is evicted by an allocation before
+  any demand used it (an invalidation by maintenance or by an error sends none).
 
 **Decision (time stamps).** A demand access's time is ``now`` in the cycle its lookup is
 decided in T3 (for a replayed request, the pass that hits or allocates). An MSHR's issue

@@ -424,7 +424,24 @@ Set before anything was measured (the customer's figures; each a floor). The bur
 workload is verification's, in ``dv/tests/cases/``: active bursts of reads and writes
 (including full-line write misses that evict dirty lines) separated by long idle periods
 with sparse writes, run twice on the same seed, once with ``WB_CTRL`` = ``SR_EN`` only and
-once with ``SR_EN`` and ``BATCH_EN``, against the model with the same *I* and *L*:
+once with ``SR_EN`` and ``BATCH_EN``, against the model with the same *I* and *L*. Its
+parameters:
+
+- footprint: sets 0 to 7 of every bank, in each set 1.5 x ways tags (from tag 16), so that
+  a burst misses and evicts lines of its own footprint; the prefetcher off;
+- six bursts; in each, every port issues 48 line operations, one every 4 cycles with at most
+  4 outstanding per channel, each to a line drawn uniformly over the footprint: 60% writes
+  (half full-line, half with random strobes), the rest line reads; seed 7;
+- after each burst, once the cache is idle: 12 full-line writes from port 0, one every 1,200
+  cycles, each to a new line (a log append: no memory read) in the banks in turn, then the
+  next set (sets 0 to 7), so each evicts one line of a footprint set, dirty after the
+  bursts; then 3,000 quiet cycles before the next burst;
+- memory: read latency 60 cycles, write latency 30, no backpressure, no interleaving; the
+  model enters self-refresh after *I* = 200 idle cycles and leaves it in *L* = 150;
+- ``WB_PARAM`` and ``WB_HOLD`` at their reset values (batch level the high-water mark, hold
+  0x10000 cycles).
+
+The figures:
 
 - self-refresh exits with batching on at most half those with batching off;
 - cycles in self-refresh (residency) higher with batching on than off;

@@ -599,8 +599,6 @@ Weaknesses found and left:
 - A waiting flit with write data still blocks its port's later flits in the request crossbar
   (line data is not queued per bank); under sustained overload of one bank the per-port queues
   only delay the block. A regulated partition's misses beyond its cap wait in the replay queue.
-- `PFE_PF_USELESS` is not sent when a prefetched line is invalidated by maintenance or an
-  error (the maintenance chapter sends none).
 - Way lockdown: a fetch and lock retries at once while no MSHR above the demand reserve is
   free; `LOCK_WAYS` is not checked against a way shutdown in progress (software must not lock
   a way while it is shut down); a tag parity error in a window line loses it (the next access
