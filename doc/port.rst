@@ -462,7 +462,8 @@ Decode
 The AR and AW stages decode the coherence kind combinationally beside the burst decode
 (``ar_coh_dec``, ``aw_coh_dec`` of ``gib_port_pkg``) while ``coh_en`` is set on a coherent
 port, or give the channel's kind on a port that is not coherent while ``coh_en`` (there: some
-port enabled) is set; the kind travels in the descriptor to every line request of the burst
+port enabled) is set (``COH_READ_ONCE`` on AR, ``COH_WRITE_UNIQUE`` on AW, exclusives and
+atomics included); the kind travels in the descriptor to every line request of the burst
 (``line_req_t.coh``). Kinds outside the subset and constraint violations join the
 unsupported bursts: ``err`` on the read side (one slot answered SLVERR), ``drop`` with SLVERR
 on the write side. A shareable ``AxLOCK`` is cleared before the exclusive decode.

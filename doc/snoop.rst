@@ -100,12 +100,33 @@ AXI5 atomics executed in the cache (far atomics): an AtomicCompare or AtomicSwap
 every L1 copy, and the waiting cores spin on their own ReadShared copies until that
 invalidation reaches them.
 
-On a coherent port with ``SNP_CTRL.EN`` clear, and on ports that are not coherent, reads are
-``COH_READ_ONCE``, writes and atomics ``COH_WRITE_UNIQUE``, exclusive reads and writes
-``COH_NONE`` (on a coherent port with the enable clear, every request is ``COH_NONE``: the ACE
-fields are ignored and no snoop is ever sent to it). The port never sends a ``COH_*`` kind
-other than ``COH_NONE`` while ``SNP_CTRL.EN`` is clear for every port, since then no line is
-tracked anyway: the kinds only matter once a port is enabled.
+On ports that are not coherent, while ``SNP_CTRL.EN`` is set for some port, every read is
+``COH_READ_ONCE`` and every write and atomic ``COH_WRITE_UNIQUE``, exclusive reads and writes
+included, so the L1s stay coherent with the mapping-table engine and host DMA whatever
+accesses these use: an exclusive write invalidates every L1 copy (dirty data merged under the
+write) as a WriteUnique does, and an exclusive read fetches a unique holder's dirty data as a
+ReadOnce does. The exclusive monitor's rules (:doc:`atomic`, Exclusive monitor) are those of
+any exclusive: the bank checks the monitor at T3 before it decides on a snoop (Bank
+implementation, Order of the checks at T3), so an exclusive write that is not armed is
+answered OKAY with nothing written and sends no snoop; an armed one snoops as a WriteUnique,
+looks the monitor up again when it re-enters after the update pass and answers EXOKAY once
+performed (OKAY, nothing written, if a write of another requester disarmed the line
+meanwhile); an exclusive read that snoops arms at T4 of its pass after the update pass, the
+one that reads the line. The update pass is no write to the monitor, nor are the ReadUnique,
+CleanUnique and MakeUnique that let an L1 store: a store that an L1 performs between the
+exclusive read and the exclusive write and that reaches the cache by the exclusive write's
+own snoop does not fail the exclusive write, whose bytes are then merged over the L1's data
+(one written back by a WriteBack before it disarms the line as any write does). Locks and
+counters shared with the cores with L1s therefore use AXI5 atomics (Decision (spinlocks)
+above), not exclusives.
+
+On a coherent port with ``SNP_CTRL.EN`` clear every request is ``COH_NONE``: the ACE fields
+are ignored and no snoop is ever sent to it. A coherent port with the enable set has no
+exclusive outside the tables above: its non-shareable exclusives are ReadNoSnoop and
+WriteNoSnoop, ``COH_NONE`` as every non-shareable access, and its shareable ones are
+performed without ``AxLOCK``. The port never sends a ``COH_*`` kind other than ``COH_NONE``
+while ``SNP_CTRL.EN`` is clear for every port, since then no line is tracked anyway: the
+kinds only matter once a port is enabled.
 
 **Transaction constraints.** As ACE requires, the tracking reads, CleanUnique, MakeUnique,
 WriteLineUnique and Evict are one whole line (``AxLEN`` and ``AxSIZE`` give 64 bytes, INCR
@@ -170,7 +191,7 @@ directory entry of the hit way, *O* = *H* without *p*:
      - read hit under a grant (CleanUnique: one half, data unused); *H* = {*p*}, *U* = 1
    * - ``COH_WRITE_UNIQUE``
      - *H* not empty: CleanInvalid to *H*
-     - as a write or atomic without the filter
+     - as a write, exclusive write or atomic without the filter
    * - ``COH_WRITE_BACK``, ``COH_WRITE_CLEAN``
      - never
      - if *U* and *H* = {*p*}: written (WriteBack: *H* = 0, *U* = 0); else answered OKAY,
@@ -488,8 +509,9 @@ and the choices other units rely on.
 clear every request is ``COH_NONE`` and the ACE fields (``ARSNOOP``, ``AWSNOOP``, the
 domains, the barrier bits) are ignored. ``coh_en`` of a port at or above *C* is the OR of every
 ``SNP_CTRL.EN`` bit (the top level drives it so): while it is set the port's reads are
-``COH_READ_ONCE``, its writes and atomics ``COH_WRITE_UNIQUE`` and its exclusives ``COH_NONE``;
-while it is clear every request is ``COH_NONE``, so no kind other than ``COH_NONE`` leaves any
+``COH_READ_ONCE`` and its writes and atomics ``COH_WRITE_UNIQUE``, exclusive reads and writes
+included (``op`` ``OP_EXCL_READ`` or ``OP_EXCL_WRITE`` with that kind); while it is clear
+every request is ``COH_NONE``, so no kind other than ``COH_NONE`` leaves any
 port while no port is enabled. The enable of a port is changed only while the port has no read
 waiting for its RACK (the register's rule that no line be held by the port covers this).
 

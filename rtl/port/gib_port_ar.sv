@@ -108,7 +108,7 @@ module gib_port_ar #(
   // exclusive performed as the same read without AxLOCK; kinds outside the subset and reads
   // that break the transaction constraints (a tracking read not one whole line, INCR aligned
   // or WRAP; a ReadOnce crossing a line) are answered SLVERR without a line request. Other
-  // ports while any port is enabled: ReadOnce, exclusives COH_NONE. Otherwise COH_NONE.
+  // ports while any port is enabled: ReadOnce, exclusives included. Otherwise COH_NONE.
   coh_dec_t ace;
   coh_e     coh;
   logic     lock_eff;
@@ -135,7 +135,8 @@ module gib_port_ar #(
       if (coh_is_tracking(ace.coh)) cviol = !whole_line;
       if (ace.coh == COH_READ_ONCE) cviol = !burst_err && (lines != LINES_W'(1'b1));
     end else if (nc_on) begin
-      coh = s_arlock ? COH_NONE : COH_READ_ONCE;
+      // An exclusive read fetches a unique holder's dirty data as a ReadOnce does, then arms
+      coh = COH_READ_ONCE;
     end
   end
 

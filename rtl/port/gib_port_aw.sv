@@ -134,7 +134,7 @@ module gib_port_aw #(
   // Coherence kind. On a coherent port with coherence enabled: the ACE table, a shareable
   // exclusive performed as the same write without AxLOCK; WriteLineUnique and Evict must be one
   // whole line (INCR aligned or WRAP), WriteUnique must not cross a line. Other ports while any
-  // port is enabled: WriteUnique for writes and atomics, exclusives COH_NONE.
+  // port is enabled: WriteUnique for every write, exclusives and atomics included.
   assign ace = aw_coh_dec(s_awsnoop, s_awdomain, s_awbar, is_atomic);
   assign whole_line = !burst_err && (total_bytes == 16'(LINE_BYTES)) &&
       ((s_awburst == BURST_WRAP) || ((s_awburst == BURST_INCR) && (aoff == '0)));
@@ -157,7 +157,9 @@ module gib_port_aw #(
         if (s_awsnoop == AWSNOOP_WRITE_UNIQUE) cviol = !burst_err && (lines != LINES_W'(1'b1));
       end
     end else if (nc_on) begin
-      coh = (s_awlock && !is_atomic) ? COH_NONE : COH_WRITE_UNIQUE;
+      // An exclusive write invalidates the L1 copies as a WriteUnique does; the bank checks
+      // the monitor before it decides on a snoop, so one that fails snoops nothing
+      coh = COH_WRITE_UNIQUE;
     end
   end
 

@@ -278,10 +278,11 @@ Built, and run end to end by the top-level tests in both configurations (`make t
   ReadClean, ReadNotSharedDirty, ReadUnique, CleanUnique, MakeUnique, ReadOnce, ReadNoSnoop;
   WriteBack, WriteClean, Evict without W beats, WriteNoSnoop, WriteUnique, WriteLineUnique),
   with RRESP[3:2], RACK, WACK and the snoop channels AC, CR and CD (with CDPOISON) as flat
-  top-level ports; other ports' reads and writes are snooped on their behalf (ReadOnce,
-  WriteUnique). Per bank an inclusive directory of holder bits, a unique bit and parity per
-  way in its own 1R1W RAM read at T1 beside the tags (no stage added: read hits with the filter
-  on take 10 cycles); snoops (ReadClean, CleanInvalid) only to the ports whose bits are set;
+  top-level ports; other ports' reads and writes, exclusives and atomics included, are
+  snooped on their behalf (ReadOnce, WriteUnique). Per bank an inclusive directory of holder
+  bits, a unique bit and parity per way in its own 1R1W RAM read at T1 beside the tags (no
+  stage added: read hits with the filter on take 10 cycles); snoops (ReadClean,
+  CleanInvalid) only to the ports whose bits are set;
   dirty data returned over CD written into the line; snoop and grant entries that lock their
   line (other lines flow), a tracking read's grant held until its RACK; victim selection
   preferring lines no L1 holds and back-invalidation of held victims and of every line
@@ -490,6 +491,11 @@ and snoop filter chapter, Bank implementation); the first two block the release:
 - A maintenance pass that waits for a back-invalidation retries through T1 (no wait
   condition), and a snoop timeout during maintenance is only logged; a second snoop error
   event of one kind while one is pending in a bank is lost (counted once).
+- An exclusive write of a port without an L1 is not failed by a store that an L1 made to the
+  line after the exclusive read when that store reaches the cache by the exclusive write's own
+  snoop (the update pass and the L1's ReadUnique, CleanUnique or MakeUnique do not disarm the
+  monitor): the exclusive pair answers EXOKAY over the L1's store. The snoop filter chapter
+  gives locks and counters shared with the L1 cores to AXI5 atomics.
 
 Fixed in this release and found by its tests:
 
