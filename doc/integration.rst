@@ -157,11 +157,13 @@ inputs to 0 and leave the outputs open. The meaning of the signals:
   answered SLVERR.
 - ``s_rresp[p][3:2]``: {IsShared, PassDirty} of each R beat; PassDirty is always 0.
 - ``s_rack``: one pulse per read, in the order of the reads' last R beats, at the earliest
-  in the cycle after the ``RLAST`` handshake, as ACE requires. While the port's
-  ``SNP_CTRL.EN`` bit is set, the port counts every completed read until its RACK (a queue of
+  in the cycle after the ``RLAST`` handshake, as ACE requires. An AXI5 atomic (``AWATOP``
+  with R data) needs no RACK: it is a write transaction, so the master sends none for its
+  last R beat (one sent would acknowledge the next read). While the port's ``SNP_CTRL.EN``
+  bit is set, the port counts every completed read (not an atomic) until its RACK (a queue of
   eight) and holds new R bursts back while that queue has no room, so a master that never
-  pulses RACK stops its own reads; with the bit clear RACK is ignored. ``s_wack`` is taken and
-  ignored (no write of the subset needs it).
+  pulses RACK stops its own reads and atomics; with the bit clear RACK is ignored.
+  ``s_wack`` is taken and ignored (no write of the subset needs it).
 - AC: one snoop at a time per port, ``s_acaddr`` the line address (bits [5:0] zero),
   ``s_acsnoop`` ReadClean (0010) or CleanInvalid (1001), ``s_acprot`` 0; ``s_acvalid`` and
   the payload are held until ``s_acready``.

@@ -490,8 +490,10 @@ RLAST is taken; the AR stage's ``multi`` is INCR crossing a line, WRAP above a l
 of several beats, from a 7-bit sum so that the path into ``s_arready`` stays short) and a free tracking table entry, which it takes at the handshake; a read of
 more than one line request needs every table entry free. The slot metadata carries the
 tracking flag, the table entry and the multi-line flag to the release FIFO, so the RLAST
-handshake reports them in R order (``rdone_*``) to ``gib_port_trk``: the completion queue (8
-entries), popped by ``s_rack``; a popped tracking read marks its entry, and the RACK register
+handshake of a read reports them in R order (``rdone_*``) to ``gib_port_trk``: the completion
+queue (8 entries), popped by ``s_rack``. An atomic's RLAST is not reported, since an atomic
+needs no RACK: the released ordering table entry is marked atomic, and no read shares an
+entry with an atomic. A popped tracking read marks its entry, and the RACK register
 sends one marked entry at a time as a ``SNP_RSP_RACK`` flit and frees it when taken. The R
 scheduler starts a new burst only while ``start_ok`` (from the queue's count, a register) says
 the queue has room (snoop chapter, Port implementation); with the enable clear ``start_ok`` is
@@ -528,7 +530,7 @@ The coherence logic is verified by the top-level snoop filter tests with the L1 
    * - Completion queue (read acknowledges)
      - 8 x 3 bits
      - 8 x 3 bits
-     - fixed
+     - ``RACK_DEPTH`` of ``gib_port_pkg``
    * - Snoop queue
      - 2
      - 2
@@ -665,7 +667,10 @@ Bound checkers in ``dv/assert/port/``:
   CR without an AC it answers; CD beats only after a CR with DataTransfer, a line of them
   with CDLAST on the last; at most one WACK per B taken and, while a tracking read is
   outstanding, one RACK per read completed (a master without an L1 may tie RACK high,
-  :doc:`integration`; the port ignores a RACK with no completed read waiting); from
+  :doc:`integration`; the port ignores a RACK with no completed read waiting); the completion
+  queue's occupancy equals the reads (AR) completed on the pins and not yet acknowledged, an
+  atomic's R data not counted, with an atomic with R data accepted only while its ID has no
+  read outstanding and a read not while an atomic of its ID waits for its RLAST; from
   an independent count on the pins, a tracking read accepted only with no read of its ID
   outstanding, no multi-line read outstanding and fewer than ``CFG.snp_trk_per_port``
   tracking reads unreleased, a multi-line read only with none; the table's occupancy equals

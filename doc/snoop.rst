@@ -553,16 +553,20 @@ while any table entry is in use. A read counts as more than one line request whe
 INCR burst crossing a line or a WRAP burst of more than 64 bytes, whether or not it is
 answered SLVERR, and when it is a FIXED burst of more than one beat (one line request per
 beat): stricter than the rule above, so that ``ARREADY`` needs only a 7-bit sum of the line
-offset and the burst's bytes, not the full burst decode. Every read that completes on R (``RLAST`` taken)
-enters a completion queue (8 entries) in R order, whatever its kind, since the master sends
-RACK for every read; each ``RACK`` pulse pops the oldest. A popped tracking read's entry sends
-one ``SNP_RSP_RACK`` flit {``port``, ``bank`` = ``bank_of(line)``, ``line_addr``} on
+offset and the burst's bytes, not the full burst decode. Every read (AR) that completes on R
+(``RLAST`` taken) enters a completion queue (8 entries) in R order, whatever its kind, since
+the master sends RACK for every read; each ``RACK`` pulse pops the oldest. An AXI5 atomic
+needs no RACK: it is a write transaction (AW) that returns R data, and RACK acknowledges read
+transactions only, so its last R beat enters no queue and takes no room (the port tells it by
+its read ordering table entry, which an atomic holds alone). A popped tracking read's entry
+sends one ``SNP_RSP_RACK`` flit {``port``, ``bank`` = ``bank_of(line)``, ``line_addr``} on
 ``snp_rsp_o`` (the other fields zero) and is freed when the flit is taken: so a table entry is
 in use from the AR handshake until the bank has been told. While the enable is set a new R
 burst starts only when the completion queue has room for it and for the two bursts that may be
 between their ``RLAST`` emission and its handshake; a master that withholds RACK therefore
-pauses R after six reads, which ACE allows, and the queue never overflows. ``WACK`` needs no
-action in the port; the checker counts one WACK at most per B.
+pauses R (atomics' R data included) after six unacknowledged reads, which ACE allows, and the
+queue never overflows; atomics alone never pause it. ``WACK`` needs no action in the port;
+the checker counts one WACK at most per B.
 
 **Snoop channels.** ``gib_port_snp`` queues snoop flits (two entries, ``snp_req_i.ready`` is
 the queue not being full, a register) and serves one snoop at a time on AC, CR and CD: AC with

@@ -8,12 +8,13 @@
 //   a free slot; one with a line request has a descriptor of the port's forms (beats of at most
 //   the bus width, aligned, inside a power-of-two container or the line) and expects only the
 //   halves its beats use (rd_ret_halves of the flit's byte range). Asserted: the outputs agree
-//   in every cycle (R payload while RVALID) and the state stays equal (drained flags of free
-//   slots apart: an allocation clears the flag before any use). Strengthening, which makes the
-//   assertions inductive in one step: no allocated slot is marked drained, the slot being
-//   drained is allocated with its offset aligned, and each allocated slot's missing halves lie
-//   in the halves of its remaining beats (every beat waits for its half, so the last one leaves
-//   with every half in and the slot is freed at once).
+//   in every cycle (R payload while RVALID, a read completion's marks while it is reported)
+//   and the state stays equal (drained flags of free slots apart: an allocation clears the
+//   flag before any use). Strengthening, which makes the assertions inductive in one step: no
+//   allocated slot is marked drained, the slot being drained is allocated with its offset
+//   aligned, and each allocated slot's missing halves lie in the halves of its remaining beats
+//   (every beat waits for its half, so the last one leaves with every half in and the slot is
+//   freed at once).
 // Latency, handshakes: as gib_port_rob.
 module gib_mut_rob_miter #(
     parameter  string         CONFIG = "dramless_client",
@@ -87,21 +88,26 @@ module gib_mut_rob_miter #(
 
   // Two copies, each with its own return interface carrying the same flit
   gib_rd_ret_if ret_if[2] ();
-  logic [1:0]                 ar_claim_ok;
-  logic [1:0][     ENT_W-1:0] ar_claim_ent;
-  logic [1:0]                 at_id_busy;
-  logic [1:0]                 at_id_atom;
-  logic [1:0]                 at_free;
-  logic [1:0][     ENT_W-1:0] at_claim_ent;
-  logic [1:0]                 slot_avail;
-  logic [1:0][    SLOT_W-1:0] slot_free;
-  logic [1:0]                 slot_avail2;
-  logic [1:0]                 s_rvalid;
-  logic [1:0][     SID_W-1:0] s_rid;
-  logic [1:0][        DW-1:0] s_rdata;
-  logic [1:0][AXI_RESP_W-1:0] s_rresp;
-  logic [1:0]                 s_rlast;
-  logic [1:0]                 busy;
+  logic [1:0]                  ar_claim_ok;
+  logic [1:0][      ENT_W-1:0] ar_claim_ent;
+  logic [1:0]                  at_id_busy;
+  logic [1:0]                  at_id_atom;
+  logic [1:0]                  at_free;
+  logic [1:0][      ENT_W-1:0] at_claim_ent;
+  logic [1:0]                  slot_avail;
+  logic [1:0][     SLOT_W-1:0] slot_free;
+  logic [1:0]                  slot_avail2;
+  logic [1:0]                  s_rvalid;
+  logic [1:0][      SID_W-1:0] s_rid;
+  logic [1:0][         DW-1:0] s_rdata;
+  logic [1:0][ AXI_RESP_W-1:0] s_rresp;
+  logic [1:0]                  s_rlast;
+  logic [1:0][RRESP_COH_W-1:0] s_rresp_coh;
+  logic [1:0]                  rdone_valid;
+  logic [1:0]                  rdone_multi;
+  logic [1:0]                  rdone_trk;
+  logic [1:0][  TRK_IDX_W-1:0] rdone_trk_idx;
+  logic [1:0]                  busy;
 
   for (genvar c = 0; c < 2; c++) begin : g_ret
     assign ret_if[c].valid = ret_valid;
@@ -141,6 +147,11 @@ module gib_mut_rob_miter #(
       .s_rdata      (s_rdata[0]),
       .s_rresp      (s_rresp[0]),
       .s_rlast      (s_rlast[0]),
+      .s_rresp_coh  (s_rresp_coh[0]),
+      .rdone_valid  (rdone_valid[0]),
+      .rdone_multi  (rdone_multi[0]),
+      .rdone_trk    (rdone_trk[0]),
+      .rdone_trk_idx(rdone_trk_idx[0]),
       .busy         (busy[0])
   );
 
@@ -177,6 +188,11 @@ module gib_mut_rob_miter #(
       .s_rdata      (s_rdata[1]),
       .s_rresp      (s_rresp[1]),
       .s_rlast      (s_rlast[1]),
+      .s_rresp_coh  (s_rresp_coh[1]),
+      .rdone_valid  (rdone_valid[1]),
+      .rdone_multi  (rdone_multi[1]),
+      .rdone_trk    (rdone_trk[1]),
+      .rdone_trk_idx(rdone_trk_idx[1]),
       .busy         (busy[1])
   );
 
@@ -279,7 +295,10 @@ module gib_mut_rob_miter #(
       (slot_free[0] == slot_free[1]) && (slot_avail2[0] == slot_avail2[1]) &&
       (ret_if[0].ready == ret_if[1].ready) && (s_rvalid[0] == s_rvalid[1]) &&
       (busy[0] == busy[1]) && (!s_rvalid[0] || ((s_rid[0] == s_rid[1]) &&
-      (s_rdata[0] == s_rdata[1]) && (s_rresp[0] == s_rresp[1]) && (s_rlast[0] == s_rlast[1])));
+      (s_rdata[0] == s_rdata[1]) && (s_rresp[0] == s_rresp[1]) && (s_rlast[0] == s_rlast[1]) &&
+      (s_rresp_coh[0] == s_rresp_coh[1]))) && (rdone_valid[0] == rdone_valid[1]) &&
+      (!rdone_valid[0] || ((rdone_multi[0] == rdone_multi[1]) &&
+      (rdone_trk[0] == rdone_trk[1]) && (rdone_trk_idx[0] == rdone_trk_idx[1])));
 
   always_comb begin
     if (!init_q) begin

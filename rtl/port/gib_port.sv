@@ -177,6 +177,7 @@ module gib_port #(
   logic       [  TRK_IDX_W-1:0] rdone_trk_idx;
   logic                         start_ok;
   logic       [    MAX_TRK-1:0] trk_valid;  // tracking table entries (bound checker)
+  logic       [ RACK_CNT_W-1:0] rack_wait;  // reads waiting for RACK (bound checker)
 
   // Coherence mode: a coherent port decodes the ACE fields while its enable is set; a port
   // that is not coherent gives its requests the channel's kind while coh_en (the OR of the
@@ -559,6 +560,7 @@ module gib_port #(
           .rdone_trk    (rdone_trk),
           .rdone_trk_idx(rdone_trk_idx),
           .start_ok     (start_ok),
+          .rack_wait    (rack_wait),
           .s_rack       (s_rack),
           .rack_valid   (rack_valid),
           .rack_flit    (rack_flit),
@@ -593,16 +595,18 @@ module gib_port #(
 
       // WACK needs no action: the port keeps no state for it (checked by gib_port_coh_chk)
       logic unused_coh;
-      assign unused_coh = ^{s_wack, ar_cviol, aw_cviol, trk_valid};
+      assign unused_coh = ^{s_wack, ar_cviol, aw_cviol, trk_valid, rack_wait};
     end else begin : g_nc
-      // The tracking table's occupancy is read only by the bound checker of a coherent port
+      // The tracking table's and the completion queue's occupancies are read only by the
+      // bound checker of a coherent port
       logic unused_nc;
-      assign unused_nc       = ^trk_valid;
+      assign unused_nc       = ^{trk_valid, rack_wait};
       // Not coherent: ACE inputs ignored, outputs zero, no snoop is ever routed here
       assign trk_free        = 1'b0;
       assign trk_free_idx    = '0;
       assign trk_any         = 1'b0;
       assign trk_valid       = '0;
+      assign rack_wait       = '0;
       assign multi_any       = 1'b0;
       assign start_ok        = 1'b1;
       assign s_acvalid       = 1'b0;

@@ -16,6 +16,8 @@ package gib_port_pkg;
   localparam int unsigned GRAN_N = 4;  // 128-bit response granules per line
   localparam int unsigned MAX_TRK = 4;  // tracking table entries (CFG.snp_trk_per_port)
   localparam int unsigned TRK_IDX_W = 2;  // tracking table entry index
+  localparam int unsigned RACK_DEPTH = 8;  // completed reads waiting for their RACK
+  localparam int unsigned RACK_CNT_W = $clog2(RACK_DEPTH + 1);  // their count
 
   // Geometry of a burst, enough to step from beat to beat and from line to line.
   typedef struct packed {

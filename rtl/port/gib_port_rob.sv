@@ -61,7 +61,8 @@ module gib_port_rob #(
     output logic [gib_pkg::AXI_RESP_W-1:0] s_rresp,
     output logic s_rlast,
     output logic [gib_pkg::RRESP_COH_W-1:0] s_rresp_coh,  // ACE RRESP[3:2]
-    // Read completion (RLAST taken): the burst's tracking entry and multi-line mark
+    // Read completion (RLAST of a read taken; an atomic's is not one): tracking entry and
+    // multi-line mark of the burst
     output logic rdone_valid,
     output logic rdone_multi,
     output logic rdone_trk,
@@ -549,8 +550,11 @@ module gib_port_rob #(
       .full     (rel_full),
       .empty    (rel_empty)
   );
-  // The read acknowledge bookkeeping sees each burst leave in R completion order
-  assign rdone_valid                             = rel_pop;
+  // The read acknowledge bookkeeping sees each read burst leave in R completion order. An
+  // atomic's R data belongs to a write transaction, which RACK does not acknowledge: its
+  // ordering table entry is its own (no read joins an entry held by an atomic) and stays held
+  // by it until this RLAST, so the entry's atomic flag tells the two apart.
+  assign rdone_valid                             = rel_pop && !ent_atom_q[rel_ent];
   assign {rdone_multi, rdone_trk, rdone_trk_idx} = rel_mark;
 
   // ---------------------------------------------------------------------------------------

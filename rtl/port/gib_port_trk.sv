@@ -2,9 +2,10 @@
 //
 // Function: CFG.snp_trk_per_port entries, each the line of one outstanding tracking read
 //   (ReadShared, ReadClean, ReadNotSharedDirty, ReadUnique, CleanUnique, MakeUnique), taken at
-//   its AR handshake. Every read that completes on R (RLAST taken) enters the completion queue
-//   in R order; each s_rack pulse (the master acknowledges every read on an ACE port, in R
-//   completion order) pops one. A popped tracking read marks its entry for RACK: the RACK
+//   its AR handshake. Every read (AR) that completes on R (RLAST taken) enters the completion
+//   queue in R order; each s_rack pulse (the master acknowledges every read on an ACE port, in R
+//   completion order) pops one. An atomic's R data is not reported (a write transaction, which
+//   RACK does not acknowledge). A popped tracking read marks its entry for RACK: the RACK
 //   register sends one SNP_RSP_RACK flit {port, bank_of(line), line} per marked entry and frees
 //   the entry when the flit is taken. Also counts the outstanding reads of more than one line
 //   request (deadlock freedom: never beside a tracking read).
@@ -34,12 +35,13 @@ module gib_port_trk #(
     // Reads of more than one line request: accepted, completed, any outstanding
     input logic multi_inc,
     output logic multi_any,
-    // Read completions (RLAST taken) in R order
+    // Read completions (RLAST of a read taken) in R order
     input logic rdone_valid,
     input logic rdone_multi,
     input logic rdone_trk,
     input logic [gib_port_pkg::TRK_IDX_W-1:0] rdone_trk_idx,
     output logic start_ok,
+    output logic [gib_port_pkg::RACK_CNT_W-1:0] rack_wait,  // reads queued (for the checker)
     // ACE read acknowledge
     input logic s_rack,
     // RACK flit toward the snoop response arbiter
@@ -52,8 +54,8 @@ module gib_port_trk #(
   import gib_port_pkg::*;
 
   localparam int unsigned T = CFG.snp_trk_per_port;
-  localparam int unsigned CQ_DEPTH = 8;  // completed reads waiting for their RACK
-  localparam int unsigned CQ_CNT_W = $clog2(CQ_DEPTH + 1);
+  localparam int unsigned CQ_DEPTH = RACK_DEPTH;  // completed reads waiting for their RACK
+  localparam int unsigned CQ_CNT_W = RACK_CNT_W;
   localparam int unsigned MULTI_W = 8;  // at most ids_tracked x bursts outstanding
 
   generate
@@ -146,8 +148,10 @@ module gib_port_trk #(
       .empty    (cq_empty)
   );
 
-  // Room for the burst about to start and for up to two bursts past their RLAST emission
-  assign start_ok = !coh_on || (cq_count <= CQ_CNT_W'(CQ_DEPTH - 3));
+  // Room for the burst about to start and for up to two bursts past their RLAST emission; the
+  // count does not tell their kinds, so R also waits for it before an atomic (which takes none)
+  assign start_ok  = !coh_on || (cq_count <= CQ_CNT_W'(CQ_DEPTH - 3));
+  assign rack_wait = cq_count;
 
   // ---------------------------------------------------------------------------------------
   // RACK register

@@ -5,7 +5,9 @@
 //   READY; a CR never comes without an AC it answers; CD beats only after a CR with
 //   DataTransfer, a whole line of them, CDLAST on the last; snp_rsp_o and snp_req_i hold
 //   valid with a stable flit (and data) until ready; one WACK at most per B taken, one RACK at
-//   most per read completed (RLAST taken) while a tracking read is outstanding. Snoop filter
+//   most per read completed (RLAST of an AR taken; an atomic's R data takes no RACK) while a
+//   tracking read is outstanding, and the completion queue holds exactly the reads completed
+//   and not yet acknowledged (an atomic's ID has no read outstanding beside it). Snoop filter
 //   chapter, Deadlock freedom: a tracking read (ReadShared, ReadClean, ReadNotSharedDirty,
 //   ReadUnique, CleanUnique, MakeUnique in a shareable domain) is accepted only while no read
 //   of its ID is outstanding, no read spanning more than one line is outstanding and fewer
@@ -18,7 +20,8 @@ module gib_port_coh_chk #(
     parameter  string         CONFIG     = "datacenter_nvme",
     parameter  gib_pkg::cfg_t CFG        = gib_pkg::cfg_by_name(CONFIG),
     parameter  int unsigned   PORT_INDEX = 0,
-    localparam int unsigned   DW         = CFG.port_data_w
+    localparam int unsigned   DW         = CFG.port_data_w,
+    localparam int unsigned   RACK_W     = gib_port_pkg::RACK_CNT_W
 ) (
     // Clock and reset
     input logic                                          clk,
@@ -73,8 +76,9 @@ module gib_port_coh_chk #(
     input logic                                          rsp_ready,
     input gib_pkg::snp_rsp_t                             rsp_flit,
     input logic              [   gib_pkg::LINE_BITS-1:0] rsp_data,
-    // Tracking table occupancy and the port's constraint decode
+    // Tracking table and completion queue occupancies, the port's constraint decode
     input logic              [gib_port_pkg::MAX_TRK-1:0] trk_valid,
+    input logic              [               RACK_W-1:0] rack_wait,
     input logic                                          ar_cviol,
     input logic                                          aw_cviol
 );
@@ -199,13 +203,18 @@ module gib_port_coh_chk #(
   // ---------------------------------------------------------------------------------------
   // WACK and RACK counts
   // ---------------------------------------------------------------------------------------
-  logic        b_fire;
-  logic        rlast_fire;
+  logic b_fire;
+  logic rlast_fire;
+  logic rd_done;  // the RLAST of a read (AR), not of an atomic, taken
+  logic [NID-1:0] atom_open_q;  // per ID: an atomic with R data accepted, its RLAST not taken
   int unsigned b_open_q;  // B taken, WACK not yet seen
   int unsigned r_open_q;  // reads completed, RACK not yet seen
 
   assign b_fire     = s_bvalid && s_bready;
   assign rlast_fire = s_rvalid && s_rready && s_rlast;
+  // An atomic's ID carries nothing else on R while it is outstanding (asserted below), so the
+  // RLAST of an ID with an open atomic is the atomic's
+  assign rd_done    = rlast_fire && !atom_open_q[s_rid];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -213,7 +222,7 @@ module gib_port_coh_chk #(
       r_open_q <= 0;
     end else if (coh_on) begin
       b_open_q <= b_open_q + 32'(b_fire) - 32'(s_wack && (b_open_q != 0));
-      r_open_q <= r_open_q + 32'(rlast_fire) - 32'(s_rack && (r_open_q != 0));
+      r_open_q <= r_open_q + 32'(rd_done) - 32'(s_rack && (r_open_q != 0));
     end
   end
 
@@ -226,6 +235,10 @@ module gib_port_coh_chk #(
   a_rack_per_read :
   assert property (@(posedge clk) disable iff (!rst_n)
       (coh_on && s_rack && (trk_q != 0)) |-> (r_open_q != 0));
+  // Completion queue: every read completed and not yet acknowledged, nothing else (an atomic
+  // takes no room). The port pops it as r_open_q counts down, so the two stay equal.
+  a_rack_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) !COH || (32'(rack_wait) == r_open_q));
 
   // ---------------------------------------------------------------------------------------
   // Tracking read acceptance (from the pins)
@@ -281,6 +294,25 @@ module gib_port_coh_chk #(
       trk_q <= trk_q + 32'(ar_fire && ar_trk) - 32'(rack_out && (trk_q != 0));
     end
   end
+
+  // Atomics with R data open, by ID (for the RACK count above)
+  always_ff @(posedge clk) begin
+    if (!rst_n || !COH) begin
+      atom_open_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NID; i++) begin
+        if (rlast_fire && (s_rid == SID_W'(i))) atom_open_q[i] <= 1'b0;
+        if (aw_rd_fire && (s_awid == SID_W'(i))) atom_open_q[i] <= 1'b1;
+      end
+    end
+  end
+
+  // Atomics use their ID on both channels: an atomic with R data is accepted only while its ID
+  // has no read outstanding, and a read of its ID only after the atomic's RLAST
+  a_atom_id_free :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_rd_fire |-> (id_open_q[s_awid] == 0));
+  a_read_id_no_atom :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_fire |-> !atom_open_q[s_arid]);
 
   // Multi-line reads leave at their RLAST: tracked per ID with a FIFO of marks would need the
   // burst order; here a count of multi-line reads per ID, released by the RLAST of that ID in
@@ -396,6 +428,7 @@ bind gib_port gib_port_coh_chk #(
     .rsp_flit  (snp_rsp_o.flit),
     .rsp_data  (snp_rsp_o.data),
     .trk_valid (trk_valid),
+    .rack_wait (rack_wait),
     .ar_cviol  (ar_cviol),
     .aw_cviol  (aw_cviol)
 );
