@@ -16,8 +16,8 @@
 //   n = 1, 2, 4 or 8 bytes, aligned; byte k of an access is data[8k+:8]. A victim is evicted
 //   as evict() does. A line with a WriteBack or Evict outstanding stays in the write-back
 //   buffer, answers snoops from there, and no new transaction goes to it until its B.
-//   RACK follows every last R beat, an atomic's too (0 to rack_delay_max cycles later), WACK
-//   every B.
+//   RACK follows the last R beat of every read (0 to rack_delay_max cycles later), none an
+//   atomic's R data (an atomic is a write transaction), WACK every B.
 //   Snoops: AC taken with acready_pct; each response is given in AC order 0 to cr_delay_max
 //   cycles later, never waiting for the L1's own transactions. CleanInvalid invalidates;
 //   ReadClean keeps SharedClean (or drops the line, rc_drop_pct, IsShared = 0); dirty data is
@@ -1008,11 +1008,13 @@ class gib_ace_l1;
                               "RLAST = %0b on beat %0d of %s", vif.rlast, beat, t.sprint()));
           t.beats_done = t.beats();
           t.axi.t_done = cyc;
-          // RACK after every last R beat, an atomic's read data included (AMBA ACE: every
-          // read response is acknowledged, in R order)
-          if (t.tx != gib_ace_l1_op::TX_ATOMIC) rd_id[id] = null;
-          rack_due.push_back(next_due(last_rack, rack_delay_max));
-          last_rack = rack_due[$];
+          // RACK after the last R beat of a read, in R order (AMBA ACE: RACK acknowledges a
+          // read transaction; an atomic is a write transaction that returns R data)
+          if (t.tx != gib_ace_l1_op::TX_ATOMIC) begin
+            rd_id[id] = null;
+            rack_due.push_back(next_due(last_rack, rack_delay_max));
+            last_rack = rack_due[$];
+          end
           foreach (obs[i]) obs[i].tx_done(port, t, cyc);
           read_complete(t);
           if (t.tx == gib_ace_l1_op::TX_ATOMIC && t.b_seen) wr_id[id] = null;
