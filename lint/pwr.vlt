@@ -9,7 +9,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gib_pwr_bank_if.sv"
 lint_off -rule UNDRIVEN -file "*rtl/if/gib_pwr_port_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gib_pwr_port_if.sv"
 // The controller only monitors these interfaces (valid bits); their other fields are for the
-// units at both ends.
+// units at both ends (the banks for the exclusive monitor arm events).
 lint_off -rule UNDRIVEN -file "*rtl/if/gib_bank_req_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gib_bank_req_if.sv"
 lint_off -rule UNDRIVEN -file "*rtl/if/gib_maint_if.sv"
@@ -18,6 +18,8 @@ lint_off -rule UNDRIVEN -file "*rtl/if/gib_pf_req_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gib_pf_req_if.sv"
 lint_off -rule UNDRIVEN -file "*rtl/if/gib_pf_event_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gib_pf_event_if.sv"
+lint_off -rule UNDRIVEN -file "*rtl/if/gib_excl_arm_if.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gib_excl_arm_if.sv"
 // The configuration registers come from the register block; the controller reads the cg_,
 // ret_ and q_ fields and way_enable only.
 lint_off -rule UNDRIVEN -file "*rtl/if/gib_cfg_if.sv"

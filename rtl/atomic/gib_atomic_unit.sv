@@ -10,9 +10,11 @@
 //   cycle), A3 c+6 (wr_en: the bank stages the write; lock released), data RAM write c+7.
 //   lk_free is low in the two cycles after a lock was set, so atomics reach T3 at least three
 //   cycles apart (the ALU holds one atomic's line from D2 to A3); lk_free_t1 tells T1 whether
-//   an atomic taken now will find a lock entry at its T3.
+//   an atomic taken now will find a lock entry at its T3. The monitor also takes the lines a
+//   maintenance invalidate makes invalid (T4) and exchanges its arms with the other banks'
+//   monitors (mx_xa_* out, mx_xc_* in: an arm of {port, ID} elsewhere clears that pair here).
 // Latency: the T3 and T4 query ports are combinational from flops; updates at the clock
-//   edge; wr_* three cycles after ex_valid, from registers.
+//   edge; wr_* three cycles after ex_valid, from registers; mx_xa_* one cycle after the arm.
 // Handshakes: none; the bank's pipeline provides the fixed slots (see the atomics chapter).
 module gib_atomic_unit #(
     parameter string         CONFIG            = "datacenter_nvme",
@@ -20,83 +22,95 @@ module gib_atomic_unit #(
     parameter int unsigned   LOCK_ENTRIES      = 2,
     // Exclusive monitor: 1 an exclusive write must repeat the armed access (line, first and
     // last byte, size); 0 the line alone (a line granule, the bank's rule)
-    parameter bit            EXCL_MATCH_ACCESS = 1'b1
+    parameter bit            EXCL_MATCH_ACCESS = 1'b1,
+    // Index of the bank that holds the unit (the monitor's cross-bank tie-break)
+    parameter int unsigned   BANK_INDEX        = 0
 ) (
     // Clock and reset
-    input  logic                                               clk,
-    input  logic                                               rst_n,
+    input logic clk,
+    input logic rst_n,
     // T3: legality of an atomic header
-    input  gib_pkg::line_req_t                                 chk_req,
-    output logic                                               chk_legal,
+    input gib_pkg::line_req_t chk_req,
+    output logic chk_legal,
     // T3: lock hazard check and lock set
-    input  logic                 [   gib_pkg::LINE_ADDR_W-1:0] lk_line,
-    input  logic                                               lk_is_atomic,
-    input  logic                 [     gib_pkg::WDB_IDX_W-1:0] lk_wdb_idx,
-    output logic                                               lk_hit,
-    output logic                 [       gib_pkg::WDB_IDX_W:0] lk_hit_id,
-    output logic                                               lk_free,
-    output logic                                               lk_free_t1,
-    output logic                                               fa_failed,
-    output logic                                               fa_ready,
-    input  logic                                               lk_set_en,
-    input  logic                 [gib_pkg::cfg_set_w(CFG)-1:0] lk_set,
-    input  logic                 [           CFG.num_ways-1:0] lk_way_oh,
+    input logic [gib_pkg::LINE_ADDR_W-1:0] lk_line,
+    input logic lk_is_atomic,
+    input logic [gib_pkg::WDB_IDX_W-1:0] lk_wdb_idx,
+    output logic lk_hit,
+    output logic [gib_pkg::WDB_IDX_W:0] lk_hit_id,
+    output logic lk_free,
+    output logic lk_free_t1,
+    output logic fa_failed,
+    output logic fa_ready,
+    input logic lk_set_en,
+    input logic [gib_pkg::cfg_set_w(CFG)-1:0] lk_set,
+    input logic [CFG.num_ways-1:0] lk_way_oh,
     // T4: victim exclusion, lock cancel, atomic fetch allocation, fill release
-    input  logic                 [gib_pkg::cfg_set_w(CFG)-1:0] vx_set,
-    output logic                 [           CFG.num_ways-1:0] vx_ways,
-    input  logic                                               t4_cancel,
-    input  logic                                               fa_alloc_en,
-    input  logic                 [     gib_pkg::WDB_IDX_W-1:0] fa_wdb_idx,
-    input  logic                 [    gib_pkg::MSHR_IDX_W-1:0] fa_mshr,
-    input  logic                 [   gib_pkg::LINE_ADDR_W-1:0] fa_line,
-    input  logic                                               fr_en,
-    input  logic                 [    gib_pkg::MSHR_IDX_W-1:0] fr_mshr,
-    input  logic                                               fr_err,
-    input  logic                 [           CFG.num_ways-1:0] fr_way_oh,
+    input logic [gib_pkg::cfg_set_w(CFG)-1:0] vx_set,
+    output logic [CFG.num_ways-1:0] vx_ways,
+    input logic t4_cancel,
+    input logic fa_alloc_en,
+    input logic [gib_pkg::WDB_IDX_W-1:0] fa_wdb_idx,
+    input logic [gib_pkg::MSHR_IDX_W-1:0] fa_mshr,
+    input logic [gib_pkg::LINE_ADDR_W-1:0] fa_line,
+    input logic fr_en,
+    input logic [gib_pkg::MSHR_IDX_W-1:0] fr_mshr,
+    input logic fr_err,
+    input logic [CFG.num_ways-1:0] fr_way_oh,
     // Exclusive monitor: lookup (T3) and update (T4)
-    input  logic                 [    gib_pkg::PORT_IDX_W-1:0] mx_lu_port,
-    input  logic                 [         gib_pkg::SID_W-1:0] mx_lu_id,
-    input  logic                 [   gib_pkg::LINE_ADDR_W-1:0] mx_lu_line,
-    input  logic                 [    gib_pkg::LINE_OFF_W-1:0] mx_lu_first,
-    input  logic                 [    gib_pkg::LINE_OFF_W-1:0] mx_lu_last,
-    input  logic                 [    gib_pkg::AXI_SIZE_W-1:0] mx_lu_size,
-    output logic                                               mx_armed,
-    input  logic                                               mx_arm_en,
-    input  logic                                               mx_dis_en,
-    input  logic                                               mx_keep_own,
-    input  logic                 [    gib_pkg::PORT_IDX_W-1:0] mx_port,
-    input  logic                 [         gib_pkg::SID_W-1:0] mx_id,
-    input  logic                 [   gib_pkg::LINE_ADDR_W-1:0] mx_line,
-    input  logic                 [    gib_pkg::LINE_OFF_W-1:0] mx_first,
-    input  logic                 [    gib_pkg::LINE_OFF_W-1:0] mx_last,
-    input  logic                 [    gib_pkg::AXI_SIZE_W-1:0] mx_size,
+    input logic [gib_pkg::PORT_IDX_W-1:0] mx_lu_port,
+    input logic [gib_pkg::SID_W-1:0] mx_lu_id,
+    input logic [gib_pkg::LINE_ADDR_W-1:0] mx_lu_line,
+    input logic [gib_pkg::LINE_OFF_W-1:0] mx_lu_first,
+    input logic [gib_pkg::LINE_OFF_W-1:0] mx_lu_last,
+    input logic [gib_pkg::AXI_SIZE_W-1:0] mx_lu_size,
+    output logic mx_armed,
+    input logic mx_arm_en,
+    input logic mx_dis_en,
+    input logic mx_keep_own,
+    input logic [gib_pkg::PORT_IDX_W-1:0] mx_port,
+    input logic [gib_pkg::SID_W-1:0] mx_id,
+    input logic [gib_pkg::LINE_ADDR_W-1:0] mx_line,
+    input logic [gib_pkg::LINE_OFF_W-1:0] mx_first,
+    input logic [gib_pkg::LINE_OFF_W-1:0] mx_last,
+    input logic [gib_pkg::AXI_SIZE_W-1:0] mx_size,
+    // Exclusive monitor: maintenance invalidate (T4), one line per way of the pass's set
+    input logic [CFG.num_ways-1:0] mx_inv_en,
+    input logic [CFG.num_ways-1:0][gib_pkg::LINE_ADDR_W-1:0] mx_inv_line,
+    // Exclusive monitor: arm out to the other banks (registered), every bank's arm in
+    output logic mx_xa_valid,
+    output logic [gib_pkg::PORT_IDX_W-1:0] mx_xa_port,
+    output logic [gib_pkg::SID_W-1:0] mx_xa_id,
+    input logic [CFG.num_banks-1:0] mx_xc_valid,
+    input logic [CFG.num_banks-1:0][gib_pkg::PORT_IDX_W-1:0] mx_xc_port,
+    input logic [CFG.num_banks-1:0][gib_pkg::SID_W-1:0] mx_xc_id,
     // D2: write data buffer free, and the atomic's line and operands
-    input  logic                                               wdb_free_en,
-    input  logic                 [     gib_pkg::WDB_IDX_W-1:0] wdb_free_idx,
-    input  logic                                               ex_valid,
-    input  logic                                               ex_exec,
-    input  gib_pkg::line_req_t                                 ex_req,
-    input  logic                 [     gib_pkg::LINE_BITS-1:0] ex_line,
-    input  gib_pkg::line_wdata_t                               ex_wdata,
+    input logic wdb_free_en,
+    input logic [gib_pkg::WDB_IDX_W-1:0] wdb_free_idx,
+    input logic ex_valid,
+    input logic ex_exec,
+    input gib_pkg::line_req_t ex_req,
+    input logic [gib_pkg::LINE_BITS-1:0] ex_line,
+    input gib_pkg::line_wdata_t ex_wdata,
     // T1 write slot and the A3 data array write. In the write slot of an AtomicCompare T1
     // takes its dirty step (dw_valid, the line dw_line); dw_dirty at the step's T3 (A3): the
     // compare matched, the step sets the line's dirty bit (a failed compare leaves it)
-    output logic                                               t1_hold,
-    output logic                                               dw_valid,
-    output logic                 [   gib_pkg::LINE_ADDR_W-1:0] dw_line,
-    output logic                                               dw_dirty,
-    output logic                                               wr_en,
-    output logic                 [gib_pkg::cfg_set_w(CFG)-1:0] wr_set,
-    output logic                 [           CFG.num_ways-1:0] wr_way_oh,
-    output logic                 [     gib_pkg::LINE_BITS-1:0] wr_data,
+    output logic t1_hold,
+    output logic dw_valid,
+    output logic [gib_pkg::LINE_ADDR_W-1:0] dw_line,
+    output logic dw_dirty,
+    output logic wr_en,
+    output logic [gib_pkg::cfg_set_w(CFG)-1:0] wr_set,
+    output logic [CFG.num_ways-1:0] wr_way_oh,
+    output logic [gib_pkg::LINE_BITS-1:0] wr_data,
     // Lock identifiers (lk_hit_id): {0, lock entry} or {1, fetch table entry}. lock_rel_id
     // pulses in the cycle a lock is released, lock_held_id is high while it is held;
     // lock_release pulses when a lock entry is released
-    output logic                                               lock_release,
-    output logic                 [     2*gib_pkg::MAX_WDB-1:0] lock_rel_id,
-    output logic                 [     2*gib_pkg::MAX_WDB-1:0] lock_held_id,
+    output logic lock_release,
+    output logic [2*gib_pkg::MAX_WDB-1:0] lock_rel_id,
+    output logic [2*gib_pkg::MAX_WDB-1:0] lock_held_id,
     // Status
-    output logic                                               busy
+    output logic busy
 );
 
   import gib_pkg::*;
@@ -342,7 +356,9 @@ module gib_atomic_unit #(
 
   gib_excl_monitor #(
       .CFG         (CFG),
-      .MATCH_ACCESS(EXCL_MATCH_ACCESS)
+      .MATCH_ACCESS(EXCL_MATCH_ACCESS),
+      .BANK_INDEX  (BANK_INDEX),
+      .INV_LINES   (CFG.num_ways)
   ) u_monitor (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -362,6 +378,14 @@ module gib_atomic_unit #(
       .up_first    (mx_first),
       .up_last     (mx_last),
       .up_size     (mx_size),
+      .inv_en      (mx_inv_en),
+      .inv_line    (mx_inv_line),
+      .xa_valid    (mx_xa_valid),
+      .xa_port     (mx_xa_port),
+      .xa_id       (mx_xa_id),
+      .xc_valid    (mx_xc_valid),
+      .xc_port     (mx_xc_port),
+      .xc_id       (mx_xc_id),
       .ent_valid   (mx_valid),
       .lu_match    (mx_match)
   );

@@ -7,17 +7,17 @@
 //   The atomics and exclusives unit (gib_atomic_unit) locks the line of an atomic at T3,
 //   computes the new line from the atomic's D2 and stages its write at A3 (three cycles after
 //   D2, in a slot that T1 leaves free), and holds the exclusive monitor (looked up at T3,
-//   updated at T4). The maintenance step unit (gib_bank_maint) runs maint_i's operations as
-//   step passes in the tag pipeline (after scrubs, before new requests). Error events
-//   (data ECC, tag parity) and prefetch events queue in gib_bank_evt and leave one a cycle.
+//   updated at T4; arms go to the other banks on excl_arm_o). The step unit gib_bank_maint
+//   runs maint_i's operations as step passes in the tag pipeline (after scrubs, before new
+//   requests). Error (data ECC, tag parity) and prefetch events leave gib_bank_evt one a cycle.
 //   Snoop filter: directory in the tag pipeline, snoop and grant entries in gib_snp_unit.
 // Latency: req_i.valid in cycle k -> T1 in k (empty queue) -> read hit half 0 on rd_ret_o in
 //   k+6, half 1 in k+7; an atomic hit answers like a read hit and writes its line in k+9.
 //   Credit pulse one cycle after removal, write data credit one cycle after the buffer entry
 //   is freed.
 // Handshakes: req_i credited (request and write data credits); rd_ret_o, wr_done_o, miss_o,
-//   wb_o valid/ready; fill_i, wb_done_i valid only. pf_event_o, err_o, perf_o registered
-//   pulses; pwr.idle and pwr.clean registered; pwr.init_busy high during the tag sweep.
+//   wb_o valid/ready; fill_i, wb_done_i, excl_arm_i valid only. pf_event_o, err_o, perf_o,
+//   excl_arm_o registered pulses; pwr.idle, pwr.clean registered; pwr.init_busy in the sweep.
 module gib_bank #(
     parameter string         CONFIG     = "datacenter_nvme",
     parameter gib_pkg::cfg_t CFG        = gib_pkg::cfg_by_name(CONFIG),
@@ -62,7 +62,11 @@ module gib_bank #(
     // Snoop filter: snoop requests out, snoop responses and read acknowledges in, events
            gib_snp_req_if.src                                          snp_req_o,
            gib_snp_rsp_if.dst                                          snp_rsp_i,
-           gib_snp_stat_if.src                                         snp_stat_o
+           gib_snp_stat_if.src                                         snp_stat_o,
+    // Exclusive monitor: this bank's arm events to the other banks, every bank's events in
+    // (this bank's own element is ignored)
+           gib_excl_arm_if.src                                         excl_arm_o,
+           gib_excl_arm_if.dst                                         excl_arm_i   [CFG.num_banks]
 );
 
   import gib_pkg::*;
@@ -372,6 +376,11 @@ module gib_bank #(
   logic                                                       mx_arm_en;
   logic                                                       mx_dis_en;
   logic                                                       mx_keep_own;
+  logic       [                    Ways-1:0]                  mx_inv_en;
+  logic       [                    Ways-1:0][LINE_ADDR_W-1:0] mx_inv_line;
+  logic       [           CFG.num_banks-1:0]                  mx_xc_valid;
+  logic       [           CFG.num_banks-1:0][ PORT_IDX_W-1:0] mx_xc_port;
+  logic       [           CFG.num_banks-1:0][      SID_W-1:0] mx_xc_id;
   logic                                                       ex_valid;
   logic                                                       ex_exec;
   line_req_t                                                  ex_req;
@@ -647,6 +656,8 @@ module gib_bank #(
       .mx_arm_en        (mx_arm_en),
       .mx_dis_en        (mx_dis_en),
       .mx_keep_own      (mx_keep_own),
+      .mx_inv_en        (mx_inv_en),
+      .mx_inv_line      (mx_inv_line),
       .snp_lk_line      (snp_lk_line),
       .snp_lk_hit       (snp_lk_hit),
       .snp_lk_idx       (snp_lk_idx),
@@ -1003,12 +1014,20 @@ module gib_bank #(
     for (int unsigned w = 0; w < Ways; w++) mf_way_oh[w] = (mf_way == WayW'(w));
   end
 
+  // Arm events of every bank (the monitor ignores this bank's own element)
+  for (genvar b = 0; b < CFG.num_banks; b++) begin : g_excl_arm_in
+    assign mx_xc_valid[b] = excl_arm_i[b].valid;
+    assign mx_xc_port[b]  = excl_arm_i[b].port;
+    assign mx_xc_id[b]    = excl_arm_i[b].axi_id;
+  end
+
   // The monitor's granule is the line: an armed {port, ID} succeeds with an exclusive write
   // anywhere in the line (Interfaces, exclusive accesses in a line request)
   gib_atomic_unit #(
       .CFG              (CFG),
       .LOCK_ENTRIES     (LockEntries),
-      .EXCL_MATCH_ACCESS(1'b0)
+      .EXCL_MATCH_ACCESS(1'b0),
+      .BANK_INDEX       (BANK_INDEX)
   ) u_atomic (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -1053,6 +1072,14 @@ module gib_bank #(
       .mx_first    (t4_req.byte_first),
       .mx_last     (t4_req.byte_last),
       .mx_size     (t4_req.size),
+      .mx_inv_en   (mx_inv_en),
+      .mx_inv_line (mx_inv_line),
+      .mx_xa_valid (excl_arm_o.valid),
+      .mx_xa_port  (excl_arm_o.port),
+      .mx_xa_id    (excl_arm_o.axi_id),
+      .mx_xc_valid (mx_xc_valid),
+      .mx_xc_port  (mx_xc_port),
+      .mx_xc_id    (mx_xc_id),
       .wdb_free_en (wdb_free_en),
       .wdb_free_idx(wdb_free_idx),
       .ex_valid    (ex_valid),
@@ -1161,7 +1188,7 @@ module gib_bank #(
     end else begin
       idle_q <= nq_empty && pq_empty && !req_i.valid && !tp_busy && !post_busy && rq_empty &&
           (mshr_valid == '0) && !fq_valid && (vb_count == '0) && !rsp_busy && !init_busy &&
-          evt_empty && wdb_empty && !at_busy && !mt_busy && !snp_busy;
+          evt_empty && wdb_empty && !at_busy && !mt_busy && !snp_busy && !excl_arm_o.valid;
     end
   end
 

@@ -11,10 +11,10 @@
 //   install), PLRU update, data RAM read address of the hit or victim way, MSHR allocation,
 //   merge and release, victim buffer allocation, replay queue write or free; hands it to D1.
 //   An atomic that allocates (its line fetch) writes its replay entry, waiting for that MSHR.
-//   It gives the exclusive monitor update of the final action (arm for an exclusive
-//   read that reads the line; disarm for a performed write or an atomic) and the release of a
-//   lock whose atomic replays here (at_cancel). A maintenance step pass cleans, invalidates or
-//   initialises its covered ways and reports its outcome to the step unit (mres).
+//   It gives the exclusive monitor update of the final action (arm: an exclusive read that
+//   reads the line; disarm: a performed write, an atomic, each way a maintenance invalidate
+//   clears) and the release of a lock whose atomic replays here (at_cancel). A maintenance
+//   step pass cleans, invalidates or initialises its covered ways and reports to mres.
 //   Way lockdown: ordinary allocation leaves the locked ways out; a lockdown fill and a fetch
 //   and lock allocate into locked ways that hold no window line; a cache-as-RAM zero-fill
 //   (ACT_CAR_FILL) takes an invalid locked way only, else turns into ACT_LOCK_ERR; maintenance
@@ -154,7 +154,10 @@ module gib_tag_exec #(
     output logic at_fetch,
     output logic mx_arm_en,
     output logic mx_dis_en,
-    output logic mx_keep_own
+    output logic mx_keep_own,
+    // Exclusive monitor: the ways a maintenance invalidate makes invalid and their lines
+    output logic [CFG.num_ways-1:0] mx_inv_en,
+    output logic [CFG.num_ways-1:0][gib_pkg::LINE_ADDR_W-1:0] mx_inv_line
 );
 
   import gib_pkg::*;
@@ -645,6 +648,17 @@ module gib_tag_exec #(
   assign mx_keep_own = s4_op.req.op != OP_EXCL_WRITE;
   assign vict_valid = v_valid;
   assign vict_dirty = v_dirty;
+
+  // A maintenance invalidate (by line, by set and way, sweep) may discard data: every way it
+  // makes invalid disarms its line. Cleans and clean-invalidates (way shutdown included) write
+  // the data back and do not disarm.
+  always_comb begin
+    for (int unsigned w = 0; w < Ways; w++) begin
+      mx_inv_en[w] = is_mt && m_go && !fl_go && !mt_init && (mt_op == MOP_INVALIDATE) && m_wr[w];
+      mx_inv_line[w] =
+          line_of(CFG, LINE_ADDR_W'(entries[w][TagW-1:0]), s4_op.set, BANK_IDX_W'(BANK_INDEX));
+    end
+  end
 
   assign fill_tag = TagW'(tag_of(CFG, mf_line));
 

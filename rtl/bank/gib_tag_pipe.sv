@@ -178,6 +178,8 @@ module gib_tag_pipe #(
     output logic mx_arm_en,
     output logic mx_dis_en,
     output logic mx_keep_own,
+    output logic [CFG.num_ways-1:0] mx_inv_en,
+    output logic [CFG.num_ways-1:0][gib_pkg::LINE_ADDR_W-1:0] mx_inv_line,
     // Snoop unit: line lock and trigger check (T3), locked ways, allocation, entry read and
     // free (T4), update pass request (T1), events (T4)
     output logic [gib_pkg::LINE_ADDR_W-1:0] snp_lk_line,
@@ -742,7 +744,9 @@ module gib_tag_pipe #(
       .at_fetch         (at_fetch),
       .mx_arm_en        (mx_arm_en),
       .mx_dis_en        (mx_dis_en),
-      .mx_keep_own      (mx_keep_own)
+      .mx_keep_own      (mx_keep_own),
+      .mx_inv_en        (mx_inv_en),
+      .mx_inv_line      (mx_inv_line)
   );
 
   always_comb begin

@@ -2,6 +2,7 @@ rtl/if/gib_bank_req_if.sv
 rtl/if/gib_bwreg_ev_if.sv
 rtl/if/gib_cfg_if.sv
 rtl/if/gib_err_if.sv
+rtl/if/gib_excl_arm_if.sv
 rtl/if/gib_fill_if.sv
 rtl/if/gib_line_req_if.sv
 rtl/if/gib_maint_if.sv

@@ -2,7 +2,8 @@
 // power, port and maintenance hold, AMBA Q-channel (device side).
 //
 // Function: one gib_pwr_gate per bank (early wake: any port's wake for the bank; direct wake:
-//   bank_req valid, maintenance req_valid) and one for the prefetcher (direct wake: prefetch
+//   bank_req valid, maintenance req_valid, another bank's excl_arm valid, which this bank's
+//   exclusive monitor must take) and one for the prefetcher (direct wake: prefetch
 //   events, pf_req valid); gib_pwr_seq for hold, drain, clean, retention and wake time;
 //   gib_pwr_qch for the Q-channel states. QREQn is synchronised by gib_sync_2ff. way_power_en =
 //   way_enable | ~way_off, registered, the same to every bank. Port hold = sequencer hold, or
@@ -33,6 +34,7 @@ module gib_pwr_ctrl #(
            gib_maint_if.mon                                maint           [NB],
            gib_pf_req_if.mon                               pf_req,
            gib_pf_event_if.mon                             pf_event        [NB],
+           gib_excl_arm_if.mon                             excl_arm        [NB],
     input  logic                                           pf_idle,
     // Gated clocks
     output logic                   [               NB-1:0] bank_gclk,
@@ -74,7 +76,9 @@ module gib_pwr_ctrl #(
   logic [NB-1:0] bank_clean;
   logic [NB-1:0] bank_init;
   logic [NB-1:0] bank_wake_early;  // any port's early wake for the bank
-  logic [NB-1:0] bank_wake_now;  // flit or maintenance request presented
+  logic [NB-1:0] bank_wake_now;  // flit, maintenance request or monitor event presented
+  logic [NB-1:0] bank_xarm;  // an exclusive monitor arm event from another bank
+  logic [NB-1:0] excl_arm_v;
   logic [NB-1:0] bank_en;
   logic [NB-1:0] bank_closed;
   logic [NB-1:0] bank_maint_req;
@@ -84,6 +88,10 @@ module gib_pwr_ctrl #(
   logic          pf_wake_now;
   logic          pf_en;
   logic          pf_closed;
+
+  for (genvar b = 0; b < NB; b++) begin : g_excl_arm
+    assign excl_arm_v[b] = excl_arm[b].valid;
+  end
 
   for (genvar b = 0; b < NB; b++) begin : g_bank_status
     logic [NP-1:0] wake_of_port;
@@ -97,7 +105,8 @@ module gib_pwr_ctrl #(
     assign bank_maint_req[b]  = maint[b].req_valid;
     assign bank_pf_event[b]   = pf_event[b].valid;
     assign bank_wake_early[b] = |wake_of_port;
-    assign bank_wake_now[b]   = bank_flit[b] || bank_maint_req[b];
+    assign bank_xarm[b]       = |(excl_arm_v & ~(NB'(1'b1) << b));
+    assign bank_wake_now[b]   = bank_flit[b] || bank_maint_req[b] || bank_xarm[b];
   end
 
   for (genvar p = 0; p < NP; p++) begin : g_port_status

@@ -224,6 +224,9 @@ module gib_l2c_top #(
   gib_pwr_bank_if pwr_bank[NB] ();
   gib_err_if bank_err[NB] ();
   gib_perf_if bank_perf[NB] ();
+  // Exclusive monitor arm events: bank b drives excl_arm[b]; every bank and the power
+  // controller read them all
+  gib_excl_arm_if excl_arm[NB] ();
   gib_err_if mem_err ();
   gib_pf_req_if pf_req ();
   gib_cfg_if cfg ();
@@ -443,7 +446,9 @@ module gib_l2c_top #(
         .perf_o       (bank_perf[b]),
         .snp_req_o    (bank_snp_req[b]),
         .snp_rsp_i    (bank_snp_rsp[b]),
-        .snp_stat_o   (bank_snp_stat[b])
+        .snp_stat_o   (bank_snp_stat[b]),
+        .excl_arm_o   (excl_arm[b]),
+        .excl_arm_i   (excl_arm)
     );
   end
 
@@ -684,6 +689,7 @@ module gib_l2c_top #(
       .maint           (maint),
       .pf_req          (pf_req),
       .pf_event        (pf_event),
+      .excl_arm        (excl_arm),
       .pf_idle         (pf_idle),
       .bank_gclk       (bank_gclk),
       .pf_gclk         (pf_gclk),

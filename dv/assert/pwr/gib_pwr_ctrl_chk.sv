@@ -3,7 +3,8 @@
 // Checks: retain high only with every gate closed, every port and the maintenance engine held;
 //   no flit and no maintenance request reaches a bank in retention or during the wake time;
 //   after retain falls no gate opens for ret_wake_cycles + 1 cycles; a bank whose clock is
-//   stopped shows no credit, write data credit, prefetch event or maintenance completion; in
+//   stopped shows no credit, write data credit, prefetch event, maintenance completion or
+//   exclusive monitor arm event; in
 //   Q_STOPPED entered from Q_REQUEST every port is held, nothing is in flight, every bank is
 //   idle and retained and, with q_clean_first, clean; in Q_STOPPED and Q_EXIT the ports are
 //   held; a way loses power only with way_off set and way_enable clear; the four-phase
@@ -46,7 +47,8 @@ module gib_pwr_ctrl_chk #(
     // Bank outputs observed while the bank's clock is stopped
           gib_bank_req_if.mon                             bank_req        [NB],
           gib_maint_if.mon                                maint           [NB],
-          gib_pf_event_if.mon                             pf_event        [NB]
+          gib_pf_event_if.mon                             pf_event        [NB],
+          gib_excl_arm_if.mon                             excl_arm        [NB]
 );
   import gib_regs_pkg::*;
 
@@ -116,7 +118,7 @@ module gib_pwr_ctrl_chk #(
     a_quiet_outputs :
     assert property (@(posedge clk) disable iff (!rst_n)
         !bank_en[b] |-> !bank_req[b].credit && !bank_req[b].wd_credit && !pf_event[b].valid &&
-        !maint[b].done_valid)
+        !maint[b].done_valid && !excl_arm[b].valid)
     else $error("gib_pwr_ctrl_chk: bank %0d drives a pulse output while its clock is stopped", b);
   end
 
@@ -186,5 +188,6 @@ bind gib_pwr_ctrl gib_pwr_ctrl_chk #(
     .q_state         (q_state),
     .bank_req        (bank_req),
     .maint           (maint),
-    .pf_event        (pf_event)
+    .pf_event        (pf_event),
+    .excl_arm        (excl_arm)
 );

@@ -135,6 +135,11 @@ class gib_atomic_tb_env;
     vif.mx_first     = '0;
     vif.mx_last      = '0;
     vif.mx_size      = '0;
+    vif.mx_inv_en    = '0;
+    vif.mx_inv_line  = '0;
+    vif.mx_xc_valid  = '0;
+    vif.mx_xc_port   = '0;
+    vif.mx_xc_id     = '0;
     vif.chk_req      = '0;
     vif.lk_line      = '0;
     vif.lk_is_atomic = 1'b0;
@@ -384,9 +389,18 @@ class gib_atomic_tb_env;
     mx_update(1'b0, 1'b1, 1'b1, p, i, la, 6'(rnd()), 6'(rnd()), 3'(rnd()), what);
   endtask
 
+  // A maintenance invalidate of la: the line in one random way slot of the invalidate port,
+  // the other slots holding random lines that are not enabled
   task invalidate(logic [33:0] la, string what = "maintenance invalidate");
+    int unsigned w;
     mx_ref.invalidate(la);
-    mx_update(1'b0, 1'b1, 1'b0, 3'(rnd()), 8'(rnd()), la, '0, 6'd63, 3'd6, what);
+    w = rnd() % cfg.num_ways;
+    for (int unsigned k = 0; k < 16; k++) begin
+      vif.mx_inv_en[k]   = (k == w);
+      vif.mx_inv_line[k] = (k == w) ? la : 34'({rnd(), rnd()});
+    end
+    mx_update(1'b0, 1'b0, 1'b0, 3'(rnd()), 8'(rnd()), 34'({rnd(), rnd()}), '0, 6'd63, 3'd6, what);
+    vif.mx_inv_en = '0;
   endtask
 
   // ---------------------------------------------------------------------------------------

@@ -24,8 +24,16 @@ module tb_gib_atomic #(
   logic [NExcl-1:0] ent_valid;
   logic [NExcl-1:0] lu_match;
   logic [ Ways-1:0] vx_ways;
-  logic [ SetW-1:0] wr_set;
-  logic [ Ways-1:0] wr_way_oh;
+  localparam int unsigned NB = CFG.num_banks;
+  // Cross-bank arm events out of the two monitors (not checked: one bank)
+  logic                           xa_valid;
+  logic [gib_pkg::PORT_IDX_W-1:0] xa_port;
+  logic [     gib_pkg::SID_W-1:0] xa_id;
+  logic                           xa_valid_unit;
+  logic [gib_pkg::PORT_IDX_W-1:0] xa_port_unit;
+  logic [     gib_pkg::SID_W-1:0] xa_id_unit;
+  logic [               SetW-1:0] wr_set;
+  logic [               Ways-1:0] wr_way_oh;
 
   gib_atomic_alu u_alu (
       .clk      (clk),
@@ -61,6 +69,14 @@ module tb_gib_atomic #(
       .up_first    (tb_if.mx_first),
       .up_last     (tb_if.mx_last),
       .up_size     (tb_if.mx_size),
+      .inv_en      (tb_if.mx_inv_en[Ways-1:0]),
+      .inv_line    (tb_if.mx_inv_line[Ways-1:0]),
+      .xa_valid    (xa_valid),
+      .xa_port     (xa_port),
+      .xa_id       (xa_id),
+      .xc_valid    (tb_if.mx_xc_valid[NB-1:0]),
+      .xc_port     (tb_if.mx_xc_port[NB-1:0]),
+      .xc_id       (tb_if.mx_xc_id[NB-1:0]),
       .ent_valid   (ent_valid),
       .lu_match    (lu_match)
   );
@@ -111,6 +127,14 @@ module tb_gib_atomic #(
       .mx_first    (tb_if.mx_first),
       .mx_last     (tb_if.mx_last),
       .mx_size     (tb_if.mx_size),
+      .mx_inv_en   (tb_if.mx_inv_en[Ways-1:0]),
+      .mx_inv_line (tb_if.mx_inv_line[Ways-1:0]),
+      .mx_xa_valid (xa_valid_unit),
+      .mx_xa_port  (xa_port_unit),
+      .mx_xa_id    (xa_id_unit),
+      .mx_xc_valid (tb_if.mx_xc_valid[NB-1:0]),
+      .mx_xc_port  (tb_if.mx_xc_port[NB-1:0]),
+      .mx_xc_id    (tb_if.mx_xc_id[NB-1:0]),
       .wdb_free_en (tb_if.wdb_free_en),
       .wdb_free_idx(tb_if.wdb_free_idx),
       .ex_valid    (tb_if.ex_valid),

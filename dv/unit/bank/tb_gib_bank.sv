@@ -34,6 +34,8 @@ module tb_gib_bank #(
   gib_snp_req_if snp_req_if ();
   gib_snp_rsp_if snp_rsp_if ();
   gib_snp_stat_if snp_stat_if ();
+  // Exclusive monitor arm events: the bank drives its own element; the other banks are absent
+  gib_excl_arm_if excl_arm_if[CFG.num_banks] ();
 
   // No bandwidth regulation at the unit level: every partition is in class NORM
   for (genvar p = 0; p < gib_pkg::MAX_PARTS; p++) begin : g_part_class
@@ -73,8 +75,18 @@ module tb_gib_bank #(
       .perf_o       (perf_if),
       .snp_req_o    (snp_req_if),
       .snp_rsp_i    (snp_rsp_if),
-      .snp_stat_o   (snp_stat_if)
+      .snp_stat_o   (snp_stat_if),
+      .excl_arm_o   (excl_arm_if[BANK_INDEX]),
+      .excl_arm_i   (excl_arm_if)
   );
+
+  for (genvar b = 0; b < CFG.num_banks; b++) begin : g_excl_arm
+    if (b != BANK_INDEX) begin : g_other
+      assign excl_arm_if[b].valid  = 1'b0;
+      assign excl_arm_if[b].port   = '0;
+      assign excl_arm_if[b].axi_id = '0;
+    end
+  end
 
   // Snoop filter ports: every snoop request taken; no snoop response unless a test drives one
   assign snp_req_if.ready    = 1'b1;

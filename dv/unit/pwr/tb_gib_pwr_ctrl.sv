@@ -34,6 +34,14 @@ module tb_gib_pwr_ctrl #(
   gib_pf_req_if pf_req ();
   gib_pf_event_if pf_event[NB] ();
   gib_cfg_if cfg_if ();
+  // Exclusive monitor arm events of the banks (a wake cause): never raised in this testbench
+  gib_excl_arm_if excl_arm[NB] ();
+
+  for (genvar b = 0; b < NB; b++) begin : g_excl_arm
+    assign excl_arm[b].valid  = 1'b0;
+    assign excl_arm[b].port   = '0;
+    assign excl_arm[b].axi_id = '0;
+  end
 
   logic [NP-1:0] port_inflight;
   logic [NP-1:0] port_req_waiting;
@@ -77,6 +85,7 @@ module tb_gib_pwr_ctrl #(
       .maint           (maint),
       .pf_req          (pf_req),
       .pf_event        (pf_event),
+      .excl_arm        (excl_arm),
       .pf_idle         (pf_idle),
       .bank_gclk       (bank_gclk),
       .pf_gclk         (pf_gclk),
