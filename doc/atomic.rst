@@ -38,8 +38,9 @@ Structure
      - Atomic fetch table: one entry per write data buffer entry, for atomics that fetch
        their line on a miss (`Line lock and hazards`_).
    * - ``gib_excl_monitor``
-     - ``CFG.excl_entries`` monitor entries in flops: lookup, arm, disarm, oldest-first
-       replacement.
+     - ``CFG.excl_entries`` monitor entries in flops: lookup, arm, disarm, maintenance
+       invalidate, oldest-first replacement, the arm event to the other banks and the
+       clear by theirs.
 
 Operations
 ----------
@@ -637,8 +638,9 @@ Exclusive monitor
 ``gib_excl_monitor`` holds ``CFG.excl_entries`` entries (main 8, smallest 2), each
 {valid, port, AXI ID, line (the 64-byte granule), ``byte_first``, ``byte_last``, ``size``
 (the last three only with ``EXCL_MATCH_ACCESS``)},
-in flops, reset invalid. At most one entry per {port, AXI ID} (checker). All updates are
-made at T4 from the pass's final action; lookups are at T3.
+in flops, reset invalid. At most one entry per {port, AXI ID} (checker). The bank's own
+updates are made at T4 from the pass's final action, the clear by another bank's arm in the
+cycle after that bank's T4 (below); lookups are at T3.
 
 - **Exclusive read** (``OP_EXCL_READ``), at T4 of the pass that reads the line (hit read,
   merge into a pending MSHR, or miss allocation): arms {port, ID} with the line and the
@@ -670,24 +672,62 @@ made at T4 from the pass's final action; lookups are at T3.
   merge, allocation or full-line write; an atomic with ``ACT_ATOMIC``, whether or not its
   compare matches or its data turns out uncorrectable), every entry of the line whose
   {port, ID} differs from the writer's is disarmed. A maintenance invalidate (which may
-  discard data) disarms every entry of the line. Evictions, cleans, clean-invalidates,
-  reads, failed exclusive writes and atomics not performed at T3 do not disarm.
+  discard data) disarms every entry of the line: at T4 of each step pass with the operation
+  ``MOP_INVALIDATE`` (by address range, by set and way, whole cache), every way that the
+  pass makes invalid gives its line (``mx_inv_en``, ``mx_inv_line``; the line rebuilt from
+  the way's stored tag, the pass's set and the bank, so a pass by set and way or a sweep
+  disarms the lines it invalidates, not the address of its request), and every entry of
+  those lines is disarmed. A pass that invalidates nothing (a miss, a way left out for
+  lockdown or for a pending fill, a retried pass) disarms nothing; a way revisited after
+  its fill disarms when the revisit invalidates it. Evictions, cleans, clean-invalidates
+  (the way shutdown's and a fetch and lock's included: they write dirty data back and
+  discard none), reads, failed exclusive writes and atomics not performed at T3 do not
+  disarm.
   **Decision (own writes):** a plain write or atomic from the same {port, ID} leaves that
   pair's entry armed (it is not a write "from another master").
+- **One reservation per {port, ID} in the whole cache** (AMBA AXI Protocol Specification,
+  section A7.2: the monitor monitors one address for each transaction ID): an arm in cycle
+  *c* is registered into the monitor's arm event (``mx_xa_*``, the bank's
+  ``gib_excl_arm_if``), valid in cycle *c* + 1 with {port, ID}; every other bank's monitor
+  takes it (``mx_xc_*``) and clears its entry of that {port, ID} at the edge that ends
+  cycle *c* + 1. It keeps the entry only if its own arm is the later one: it arms the same
+  pair in cycle *c* + 1 (the arm rewrites the entry in that cycle), or it armed the pair in
+  cycle *c* too and its bank index is higher (its own arm event is then valid in *c* + 1
+  with the same pair). So after two arms of one pair in different banks exactly one entry
+  remains, the one of the later T4 (of two in one cycle, the higher bank's), and an
+  exclusive write to the older address fails: OKAY, nothing written. A local disarm, a
+  maintenance invalidate and the clears of several banks may meet in one cycle (one mask);
+  an arm in that cycle sets its entry after them. The power controller opens the clock
+  gate of every other bank in cycle *c* + 1 (a direct wake cause), so a gated bank takes
+  the clear too.
 - **Wider than a line:** the port never sends an exclusive that spans lines as an
   exclusive (:ref:`atomic-flits`); such exclusives fail with OKAY at the port.
 
 Ordering argument: a disarming pass at T4 always sets the same-set hazard (``sset``), so a
 younger exclusive write to the line in T3 replays and looks the monitor up again after the
-disarm. A younger exclusive write of the same {port, ID} that reaches T3 before the arming
-exclusive read's T4 (only if the master issues the write before the read's response) finds
-the entry not armed and fails, which the AXI specification allows.
+disarm; a maintenance pass that invalidates ways writes their tags at T4 and so sets
+``sset`` too. A younger exclusive write of the same {port, ID} that reaches T3 before the
+arming exclusive read's T4 (only if the master issues the write before the read's response)
+finds the entry not armed and fails, which the AXI specification allows.
+
+Ordering of the cross-bank clear: with the arm at T4 in cycle *c*, every T3 lookup in every
+other bank from cycle *c* + 2 on sees the clear. A request that a port accepts (AR or AW
+handshake) after cycle *c* passes at least a port output register and the crossbar's
+output register before T1, then T1 and T2, so it reaches T3 in cycle *c* + 5 at the
+earliest: every such request, and so every exclusive write issued after the exclusive
+read's response (which leaves the bank after its T4), is checked after the reservation
+moved. A request accepted in or before cycle *c* is concurrent with the exclusive read (AXI
+orders no read against a write of the same ID, nor reads of one ID to different banks in
+the pipelines): an exclusive write among them may be checked before or after the move, and
+of two exclusive reads of one pair in flight to different banks the later T4 holds the
+reservation.
 
 Ports of ``gib_atomic_unit``
 ----------------------------
 
-``gib_atomic_unit #(CONFIG, CFG, int unsigned LOCK_ENTRIES = 2, bit EXCL_MATCH_ACCESS = 1)``;
-``clk``, ``rst_n``.
+``gib_atomic_unit #(CONFIG, CFG, int unsigned LOCK_ENTRIES = 2, bit EXCL_MATCH_ACCESS = 1,
+int unsigned BANK_INDEX = 0)``; ``clk``, ``rst_n``. ``BANK_INDEX`` is the index of the bank
+that holds the unit (the cross-bank tie-break).
 ``SetW`` = ``cfg_set_w(CFG)``, ``Ways`` = ``CFG.num_ways``. Inputs in the cycle named.
 
 .. list-table::
@@ -760,7 +800,18 @@ Ports of ``gib_atomic_unit``
        ``mx_first``, ``mx_last``, ``mx_size``
      - T4: arm {``mx_port``, ``mx_id``} with the access; or disarm every entry of
        ``mx_line`` (except that of {``mx_port``, ``mx_id``} when ``mx_keep_own``). At most
-       one update a cycle.
+       one of arm, disarm and invalidate a cycle.
+   * - ``mx_inv_en`` (``Ways``), ``mx_inv_line`` (``Ways`` x 34)
+     - T4 of a maintenance invalidate: every entry of each line ``mx_inv_line[w]`` with
+       ``mx_inv_en[w]`` (the ways the pass makes invalid) is disarmed.
+   * - out ``mx_xa_valid``, ``mx_xa_port``, ``mx_xa_id``
+     - From a register: the monitor armed {``mx_xa_port``, ``mx_xa_id``} in the previous
+       cycle (the bank's ``excl_arm_o``).
+   * - ``mx_xc_valid``, ``mx_xc_port``, ``mx_xc_id`` (one per bank, ``CFG.num_banks``)
+     - Every bank's arm event (this bank's own element, ``BANK_INDEX``, is ignored): the
+       entry of each pair is cleared at the clock edge, unless this monitor arms the pair
+       now, or armed it in the previous cycle and ``BANK_INDEX`` is higher than the
+       sender's.
    * - out ``busy``
      - A lock entry, a fetch table entry or an ALU stage is in use (bank ``idle``).
 
@@ -800,7 +851,8 @@ at T4, ``gib_bank_post`` at D1 and D2, ``gib_data_array`` staging, ``gib_tag_sel
    an atomic ``ACT_ALLOC``: allocation as for a write miss, MSHR marked "no secondaries",
    no slot write, replay entry written with ``WAIT_MSHR`` on the new MSHR, ``fa_alloc_en``;
    a fill's T4: ``fr_*``; the monitor updates ``mx_arm_en`` / ``mx_dis_en`` from the
-   final action (previous section).
+   final action and ``mx_inv_en`` / ``mx_inv_line`` from a maintenance invalidate pass
+   (previous section).
 4. **D1** (``gib_bank_post``): the write data buffer read for ``ACT_ATOMIC`` (extend
    ``op_uses_wdata``).
 5. **D2** (``gib_bank_post``): ``ex_valid`` for ``ACT_ATOMIC``; ``ex_exec`` = no
@@ -819,7 +871,10 @@ at T4, ``gib_bank_post`` at D1 and D2, ``gib_data_array`` staging, ``gib_tag_sel
 8. **Idle:** ``pwr.idle`` also requires ``busy`` low.
 9. **Maintenance** (when built): a step by line treats ``lk_hit`` as a lock (replays); a
    step by set and way, a sweep or a way shutdown skips or replays on a way in
-   ``vx_ways`` of its set; a maintenance invalidate of a line disarms the monitor.
+   ``vx_ways`` of its set; a maintenance invalidate disarms the monitor for every line it
+   makes invalid (``mx_inv_*``).
+10. **Other banks:** ``mx_xa_*`` drive the bank's ``excl_arm_o``; ``mx_xc_*`` are every
+    bank's ``excl_arm_i`` (:doc:`interfaces`, Exclusive monitor arm).
 
 Changes needed outside ``rtl/atomic/``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -842,8 +897,13 @@ Checkers
   lines); a set only with a free entry and not on a locked line; every entry released
   after at most six cycles held; release only of a held entry.
 - ``gib_excl_monitor_chk``: no two valid entries with the same {port, ID}; lookup match
-  one-hot or zero; one update a cycle; an arm leaves exactly one entry of its {port, ID},
-  holding the access; a disarm leaves no entry of the line but the kept own one.
+  one-hot or zero; one of arm, disarm and invalidate a cycle; an arm leaves exactly one
+  entry of its {port, ID}, holding the access; a disarm leaves no entry of the line but the
+  kept own one; an invalidate leaves no entry of an invalidated line; the arm event is
+  valid exactly in the cycle after an arm, with its pair; another bank's arm event leaves
+  no entry of its pair, unless this monitor armed the pair in that cycle, or in the cycle
+  before with a higher bank index (the history kept by the checker from the arms
+  themselves).
 - ``gib_atomic_rsp_chk`` (bound to ``gib_bank``): every atomic flit that returns data gets
   exactly one read return and one write done on its port and slots, an AtomicStore exactly
   one write done and no read return; a slot of an unanswered atomic is not reused; every

@@ -392,7 +392,10 @@ records it in the unit's fetch table. An ``ACT_ATOMIC`` that replays here (per-l
 releases its lock (``t4_cancel``). The monitor is updated from the final action: an
 exclusive read that reads the line (hit, merge, allocation) arms its {port, ID}; a performed
 write (hit write, merge, allocation, full-line write) or an atomic disarms the line, keeping
-the writer's own entry except for an exclusive write.
+the writer's own entry except for an exclusive write; a maintenance invalidate pass disarms
+the line of every way it makes invalid (its line rebuilt from the stored tag, the set and
+the bank). The monitor's arms go to the other banks on ``excl_arm_o``, whose monitors
+clear their entries of the pair (:doc:`atomic`, Exclusive monitor).
 
 **Execution.** In the same cycle T4 writes the tags (invalidations; dirty bit of a write
 hit, of an atomic other than AtomicCompare, and of a matching AtomicCompare's dirty step
@@ -824,7 +827,7 @@ count suspect. ``pwr.idle`` is registered and high only with both input
 queues, the pipeline, the post stages and scrub queue, the replay queue, the MSHRs, the
 fill queue, the victim buffer, the write data buffer, the response buffers (hit read, hit
 write, fill response), the event queues and the atomics unit (lock entries, fetch table,
-ALU) empty and the tag sweep done.
+ALU) empty, no exclusive monitor arm event on ``excl_arm_o`` and the tag sweep done.
 
 Maintenance step unit
 ---------------------

@@ -137,6 +137,11 @@ Interface summary
      - register block (``dst``)
      - pulses
      - ``bank_perf_t`` (21 bits)
+   * - ``gib_excl_arm_if``
+     - bank (``src``)
+     - every other bank (``dst``), power controller (``mon``)
+     - valid only
+     - valid, port, axi_id (12 bits)
 
 Every interface also has a ``mon`` modport with all signals as inputs, for checkers, the
 power controller's wake logic and testbench monitors.
@@ -419,12 +424,26 @@ axi_id)`` is armed with its line (64-byte granule; address, size and length are 
 compared). A write that updates the line from another ``(port, axi_id)`` (``OP_WRITE``, a
 successful ``OP_EXCL_WRITE``, any performed ``OP_ATOMIC``) disarms that line's entries;
 the writer's own entry stays armed, except that a successful exclusive write disarms every
-entry of the line, its own included. A maintenance invalidate of the line disarms every
-entry of the line. Evictions, cleans, clean-invalidates and reads do not disarm. Reset
-clears the monitor. Entries of one ``(port, axi_id)`` in different banks are independent:
-a master that pairs an exclusive write with an older exclusive read of the same ID in
-another bank may see it succeed; the exclusive pair of a processor's load-exclusive and
-store-exclusive always uses the most recent address.
+entry of the line, its own included. A maintenance invalidate (which may discard data: by
+address range, by set and way, whole cache) disarms every entry of each line it makes
+invalid; for passes by set and way and for the whole cache the line is rebuilt from the
+way's stored tag, the set and the bank. Evictions, cleans, clean-invalidates (the way
+shutdown's included: they write dirty data back and discard none) and reads do not disarm.
+Reset clears the monitor. One ``(port, axi_id)`` holds one reservation in the whole cache
+(AMBA AXI Protocol Specification, section A7.2: the monitor monitors one address per
+transaction ID): when an exclusive read arms the pair in its home bank (T4 in cycle *c*),
+that bank sends the pair on its ``gib_excl_arm_if`` in cycle *c* + 1, and every other bank
+clears its entry of the pair at the edge that ends cycle *c* + 1, so an exclusive write to
+the older address then fails (OKAY, nothing written). A bank that armed the same pair itself
+in cycle *c* + 1 keeps its entry (its arm is the later one); of two arms of one pair in one
+cycle in two banks, the bank with the higher index keeps its entry. Ordering guarantee:
+every lookup at T3 from cycle *c* + 2 on, in any bank, sees the clear; a request accepted by
+a port (AR or AW handshake) after cycle *c* reaches T3 in cycle *c* + 5 at the earliest (a
+port output register and the crossbar's before T1, then T1 and T2), so it is checked against
+the moved reservation; an exclusive write issued after the exclusive read's response (which
+leaves the bank after T4) is always such a request. Requests accepted in or before cycle *c*
+are concurrent with the exclusive read (AXI orders no read against a write of the same ID);
+they may see the reservation before or after the move.
 
 Bank request: ``gib_bank_req_if``
 ---------------------------------
@@ -1066,6 +1085,21 @@ the source's checker flags every such drop in simulation (see :doc:`errors`).
      - 8
      - ECC syndrome (ECC kinds; 0 otherwise).
 
+Exclusive monitor arm: ``gib_excl_arm_if``
+------------------------------------------
+
+**Direction.** Bank (``src``) to every other bank (``dst``) and to the power controller
+(``mon``). **Class:** valid only, driven from the sending monitor's register: ``valid`` is
+high in the cycle after the bank's exclusive monitor armed an entry (one arm a cycle), with
+``port`` (``PORT_IDX_W``) and ``axi_id`` (``SID_W``) of that entry. Each bank has one
+(``excl_arm[b]`` at the top) and reads every bank's (``excl_arm_i[CFG.num_banks]``, its
+own ignored). A receiving monitor clears its entry of the pair at the edge that ends the
+cycle ``valid`` is high, unless it armed the pair in that cycle, or in the cycle before and
+its bank index is higher than the sender's (Decision (monitor), above). A receiving bank
+whose clock gate is closed is woken in that cycle: the power controller treats another
+bank's ``valid`` as a direct wake cause (:doc:`power`, Wake causes), so the edge is always
+delivered.
+
 Performance events: ``gib_perf_if``
 -----------------------------------
 
@@ -1209,6 +1243,8 @@ return.
    gib_cfg_if.unit         cfg           // partition way masks, way enables
    gib_err_if.src          err_o
    gib_perf_if.src         perf_o
+   gib_excl_arm_if.src     excl_arm_o    // this bank's monitor arms, to the other banks
+   gib_excl_arm_if.dst     excl_arm_i [CFG.num_banks]   // every bank's (own ignored)
 
 Timing: ``req_i.valid`` in cycle *k* (T1 through the empty queue's bypass) to
 ``rd_ret_o.valid`` with half 0 in cycle *k* + 6 for a hit: T2 *k* + 1, T3 *k* + 2, T4 *k* + 3,
@@ -1333,6 +1369,7 @@ microarchitecture chapter.
    gib_maint_if.mon        maint    [CFG.num_banks]   // maintenance wakes the bank
    input  logic            pf_idle
    gib_pf_event_if.mon     pf_event [CFG.num_banks]   // events wake the prefetcher
+   gib_excl_arm_if.mon     excl_arm [CFG.num_banks]   // an arm wakes every other bank
    output logic [CFG.num_banks-1:0] bank_gclk
    output logic            pf_gclk
    gib_cfg_if.unit         cfg

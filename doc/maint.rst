@@ -391,7 +391,8 @@ At T3, in this order:
      count decreases by one.
    - clean, not dirty: nothing.
    - invalidate: T4 writes valid = 0 (a dirty line is discarded without a write; the
-     dirty-line count decreases if it was dirty). No data read, PLRU unchanged, no prefetch
+     dirty-line count decreases if it was dirty) and disarms every exclusive monitor entry of
+     the line (:doc:`atomic`, Exclusive monitor). No data read, PLRU unchanged, no prefetch
      event.
    - clean-invalidate, dirty: as clean, with the entry not kept, and the tag written
      invalid.
@@ -419,7 +420,8 @@ T3:
 3. Action on the remaining covered ways, in one pass:
 
    - invalidate: every valid covered way made invalid in one tag write (dirty lines
-     discarded).
+     discarded); the exclusive monitor disarms every entry of each line made invalid, the
+     line rebuilt from the way's stored tag, the set and the bank.
    - clean: the lowest covered dirty way is written back (victim entry, kept) and its dirty
      bit cleared; if another covered way is dirty, the step unit issues the same set again.
    - clean-invalidate: every covered clean valid way is made invalid and the lowest covered
@@ -506,7 +508,10 @@ Dirty count, idle and events
 Every clean or invalidation of a dirty line decreases the bank's dirty-line count
 (``pwr.clean``). Written-back lines count in the ``writeback`` performance event. An
 uncorrectable word in a written-back line is one ``ERR_ECC_UNCORR_VICT`` event with the line
-address and way. Invalidations by maintenance send no prefetch event.
+address and way. Invalidations by maintenance send no prefetch event. Only the invalidate
+operation disarms the exclusive monitor (it may discard data); a clean-invalidate, that of a
+way shutdown and of a fetch and lock included, writes every dirty line back and leaves the
+monitor as it is, like an eviction.
 
 Checkers
 --------

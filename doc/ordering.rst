@@ -334,8 +334,12 @@ Exclusive monitor rules
 **Rule.** An exclusive write succeeds only if the monitor entry of its ``(port, ID)`` is
 armed for its line when the write is performed or merged; check and write happen in one
 pass of T3, under per-line order, so no other write to the line can come between them.
-Any write that updates the line, and an invalidate of the line, disarms every entry of
-the line. A failed exclusive write writes nothing. The port sends every exclusive that can
+Any write that updates the line, and a maintenance invalidate of the line, disarms every
+entry of the line (the writer's own kept by its own plain writes and atomics). One
+``(port, ID)`` holds one reservation in the whole cache: an exclusive read that arms it in
+one bank clears its entry in every other bank before any request accepted after the arm
+reaches T3 there (:doc:`interfaces`, Decision (monitor)). A failed exclusive write writes
+nothing. The port sends every exclusive that can
 succeed as one line request, a FIXED exclusive of several beats included (its beats merged
 into one write, or answered from one read), so the check and the write cover the whole
 transaction (:doc:`port`, exclusives and FIXED bursts).

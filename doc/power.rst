@@ -163,6 +163,12 @@ Wake causes
      - Maintenance request to the bank
      - combinational
      - ``maint[b].req_valid`` (maintenance engine register)
+   * - bank *b*
+     - Exclusive monitor arm in another bank (bank *b*'s monitor must clear its entry of the
+       pair at the edge that ends this cycle: :doc:`interfaces`, Decision (monitor))
+     - combinational
+     - OR over banks *a* other than *b* of ``excl_arm[a].valid`` (bank *a*'s monitor
+       register)
    * - prefetcher
      - Prefetch event from any bank
      - combinational
@@ -183,7 +189,8 @@ a maintenance request (a wake) and keeps the bank not idle while it runs.
 **Decision (quiet outputs of a gated unit).** The controller relies on every valid, credit
 and pulse output of a bank and of the prefetcher being low while the unit is idle (the
 bank's ``credit``, ``wd_credit``, ``rd_ret`` and ``wr_done`` valid, ``miss`` and ``wb``
-valid, ``pf_event`` valid, error and performance pulses, maintenance ``done_valid``; the
+valid, ``pf_event`` valid, ``excl_arm_o`` valid (which also holds ``idle`` low), error and
+performance pulses, maintenance ``done_valid``; the
 prefetcher's ``pf_req`` valid and counter increments). A pulse register set by the unit's
 last activity has cleared within one cycle, before the minimum two counted idle cycles
 end, so no pulse is frozen high by the gate. The checker ``gib_pwr_ctrl_chk`` asserts it
@@ -591,6 +598,7 @@ gib_pkg::cfg_by_name(CONFIG))``:
    gib_maint_if.mon     maint    [NB]           // req_valid: direct wake
    gib_pf_req_if.mon    pf_req                  // valid: prefetcher wake, drain
    gib_pf_event_if.mon  pf_event [NB]           // valid: prefetcher wake
+   gib_excl_arm_if.mon  excl_arm [NB]           // valid: wake of every other bank
    input  logic         pf_idle                 // prefetcher idle (registered)
    output logic [NB-1:0] bank_gclk               // gated clock of bank b
    output logic         pf_gclk                 // gated clock of the prefetcher

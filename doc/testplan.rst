@@ -1688,7 +1688,9 @@ Environment: inputs are driven after the falling edge. The ALU checker expects e
 ``out_valid`` exactly three cycles after its ``in_valid`` with the model's line. Every
 monitor pass is driven into both monitors (lookup in one cycle, update in the next); every
 lookup is checked on both, and after every update the stand-alone monitor's valid entries
-equal the model's (so the lowest-free choice is checked). The unit checker expects
+equal the model's (so the lowest-free choice is checked). A maintenance invalidate is driven
+on the monitors' invalidate port, its line in one random way slot and random lines in the
+other slots left disabled. The unit checker expects
 ``t1_hold`` at *c* + 4 and the whole-line write (data, set, way) at *c* + 6 of every
 executed atomic whose lock was set at *c*, and neither at any other cycle.
 
@@ -1743,7 +1745,10 @@ executed atomic whose lock was set at *c*, and neither at any other cycle.
 Not covered at this level: the atomic fetch table (``fa_alloc_en``, ``fr_*``, ready and
 failed entries, ``fa_failed``), ``lock_release`` and ``busy`` cycle by cycle, the ECC and
 memory error outcomes and the response counts (bank level, ``gib_atomic_rsp_chk``), and
-``LOCK_ENTRIES`` other than 2. The model's ``compute`` results for read return data and
+``LOCK_ENTRIES`` other than 2, the cross-bank arm event (out) and clear (in) of the monitor,
+whose inputs are held idle (one bank; the top-level exclusive tests and the monitor
+checker's assertions cover them), and an invalidate of several lines in one pass. The
+model's ``compute`` results for read return data and
 responses are checked only on the model here (the ALU returns no data); they become checks
 when the bank and top-level benches use the model.
 

@@ -186,7 +186,9 @@ Built, and run end to end by the top-level tests in both configurations (`make t
   requests to a locked line wait for its release), atomics on misses and behind victims,
   illegal forms answered SLVERR without writing (R beats exactly when AWATOP[5] is set,
   reserved type-11 encodings included); exclusive monitor (`CFG.excl_entries` entries of {port, ID,
-  64-byte granule}, oldest replaced first) with EXOKAY.
+  64-byte granule}, oldest replaced first) with EXOKAY, one reservation per {port, ID} in the
+  whole cache (an arm clears the pair's entry in the other banks one cycle later), disarmed by
+  other masters' writes and by maintenance invalidates.
 - Maintenance: the engine (`rtl/maint/`) takes clean, invalidate and clean-invalidate by
   address range (split per bank), by set and way and for the whole cache, and way shutdown
   and power-up, from the register block; the banks take its steps in the tag pipeline after
