@@ -714,7 +714,12 @@ Eager write-back (``gib_bank_eager``, :doc:`wbatch`, Eager write-back) offers cl
 passes for recently allocated sets at the maintenance step priority, only when no
 maintenance operation is held or offered and no new request or prefetch waits; T4 narrows
 the covered way of such a pass to the pseudo-LRU victim (``mt_eager``), and the pass's
-outcome is withheld from the step unit.
+outcome is withheld from the step unit. An idle bank's clock gate decides from the bank's
+registered idle of the cycle before (:doc:`power`, Idle counter and gate enable), so the
+unit's ``wake`` output (``eager_ok`` AND a pass due, that is a set listed and the interval
+counter run out, an AND of two registers; the bank's ``eager_wake``) is a direct wake cause
+of the bank's gate: while a pass may be offered the gate is open, and the edge that takes
+the offer at T1 is delivered.
 
 Response buffers
 ----------------

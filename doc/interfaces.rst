@@ -1203,6 +1203,7 @@ return.
    input  logic            wb_hold, eager_ok
    output logic            vb_queued, vb_level, vb_forced, vb_probe, vb_full, eager_wrote
    output logic [3:0]      vb_held_inc, vb_held_cnt
+   output logic            eager_wake    // eager pass offerable (power controller: wake)
    gib_pf_event_if.src     pf_event_o
    gib_maint_if.bank       maint_i
    gib_pwr_bank_if.bank    pwr

@@ -140,6 +140,19 @@ except under ``force_off``. ``force_off`` closes the gate as soon as the unit is
 no wake cause, without counting and whatever ``cg_enable`` says; the sequencer uses it for
 retention and quiesce.
 
+**Rule (work starts only with a wake cause).** The gate decides in cycle *k* from ``idle`` of
+cycle *k* - 1 (a register) and the wake causes of cycle *k*: an input that the unit takes at
+the edge that ends cycle *k* is not yet seen by ``idle``. So everything that can start work
+in an idle bank in cycle *k* is a wake cause in cycle *k* (Wake causes, below): a flit, a
+maintenance request, and an eager write-back pass that T1 may take (:doc:`wbatch`, Eager
+write-back). With a cause in cycle *k* the gate does not close at its end, and the bank is
+not idle from cycle *k* + 1 on (the work it took is in T1 to T4 or its step unit), so it never
+stops with work in flight. Every other way in is closed by ``idle`` itself: a fill, a write
+response, a snoop response or RACK, a batching drain (``wb_hold`` falling), a memory read
+withdrawn by the bandwidth regulation and a scrub or refetch reach or start only in a bank
+that has an MSHR, a victim entry, a snoop or grant entry or a pipeline pass in use, and so is
+not idle; the prefetcher's hint table runs on the ungated clock and starts no bank work.
+
 Wake causes
 ~~~~~~~~~~~
 
@@ -163,6 +176,12 @@ Wake causes
      - Maintenance request to the bank
      - combinational
      - ``maint[b].req_valid`` (maintenance engine register)
+   * - bank *b*
+     - Eager write-back pass offerable
+     - combinational
+     - ``bank_eager_wake[b]`` = the memory interface's ``eager_ok`` AND a pass due in the
+       bank (a set listed and the interval counter run out, one register of
+       ``gib_bank_eager``)
    * - prefetcher
      - Prefetch event from any bank
      - combinational
@@ -175,8 +194,16 @@ Wake causes
 
 A combinational cause opens the gate in the cycle it is present, so the edge at the end of
 that cycle, the edge at which the unit takes the input, is delivered. Every combinational
-cause is a register output followed by one OR, so it meets the setup of the gate's enable
-latch. Fills and write responses need no wake: they reach only a bank with a valid MSHR or
+cause is a register output (the eager cause an AND of two) followed by one OR, so it meets
+the setup of the gate's enable latch. The eager cause is high in every cycle in which the
+bank may offer a pass, so an offer is never made in a cycle whose edge the gate withholds. In
+an idle bank nothing else holds the offer back (no maintenance operation, no demand waiting,
+no victim entry in use, no pass in T2 to T4), so the pass is taken in the cycle the cause
+rises, and the cause falls with it (the interval counter reloads). The interval counter and
+the eager list advance on the bank's clock: a gated bank keeps a pass that is not yet due
+until something else wakes it, and a gated bank with a pass due is woken when ``eager_ok``
+rises. The eager cause also counts for long-idle retention (``quiet``) and the quiesce drain
+(``drained``) like the other bank causes. Fills and write responses need no wake: they reach only a bank with a valid MSHR or
 a victim entry in use, which is not idle. The tag sweep after a way power-up is started by
 a maintenance request (a wake) and keeps the bank not idle while it runs.
 
@@ -246,7 +273,11 @@ rises (contents kept, no access). Rules (:doc:`interfaces`, Power, bank side):
   ``ret_wake_cycles`` + 1 cycles (the wake time before the first access, Wake below).
 - Every port is held (``hold`` high) from before ``retain`` rises until the wake time has
   passed; the maintenance engine is held (``maint_hold``) over the same span, so no flit
-  and no maintenance request can reach a bank in retention or waking.
+  and no maintenance request can reach a bank in retention or waking. No eager pass is
+  offerable then either: ``eager_ok`` needs a memory read in flight (:doc:`wbatch`, Eager
+  write-back, When), and a read in flight keeps its MSHR, and so its bank, not idle until
+  after its last beat, by which time ``eager_ok`` (one register behind the read side) is
+  low.
 
 Long idle
 ~~~~~~~~~
@@ -589,6 +620,7 @@ gib_pkg::cfg_by_name(CONFIG))``:
    input  logic [NP-1:0] port_req_waiting       // top: s_arvalid[p] | s_awvalid[p]
    gib_bank_req_if.mon  bank_req [NB]           // valid: direct wake
    gib_maint_if.mon     maint    [NB]           // req_valid: direct wake
+   input  logic [NB-1:0] bank_eager_wake        // bank: eager pass offerable, direct wake
    gib_pf_req_if.mon    pf_req                  // valid: prefetcher wake, drain
    gib_pf_event_if.mon  pf_event [NB]           // valid: prefetcher wake
    input  logic         pf_idle                 // prefetcher idle (registered)
@@ -637,7 +669,8 @@ Connections:
 
 - ``bank_pwr`` = the ``pwr_bank[NB]`` array (the banks' ``pwr`` and the register block's
   ``pwr_mon``); ``port_pwr`` = ``pwr_port[NP]``; ``bank_req`` = ``bank_req[NB]``;
-  ``maint`` = ``maint[NB]``; ``pf_req`` = ``pf_req``; ``pf_event`` = ``pf_event[NB]``;
+  ``maint`` = ``maint[NB]``; ``bank_eager_wake[b]`` = bank *b*'s ``eager_wake`` (an input
+  left unconnected, as in a unit testbench without banks, is 0); ``pf_req`` = ``pf_req``; ``pf_event`` = ``pf_event[NB]``;
   ``pf_idle`` = the prefetcher's ``idle``; ``cfg`` = ``cfg``; ``test_en`` = the top input
   (every gate open for scan).
 - ``port_req_waiting[p]`` = ``s_arvalid[p] | s_awvalid[p]`` (top inputs).
@@ -679,6 +712,8 @@ What the other units provide:
   buffers, event queues, the performance pulse stages) or a one-cycle pulse of the cycle
   before. The bank keeps no free-running state: its timestamps (MSHR issue time, T4 access
   time) come from the top's ``now`` counter, and no scrub or refresh runs while idle.
+  ``eager_wake`` (``gib_bank_eager``'s ``wake``): ``eager_ok`` AND a pass due, high
+  whenever an eager pass may be offered, so an idle bank starts no pass without it.
   ``retain`` reaches every RAM wrapper of the bank (tag, data, MSHR data, write data and
   response buffers) and ``way_power_en`` the power control of the data RAMs of each way
   (the tag RAM, shared by every way, is powered while any way is).
@@ -695,8 +730,9 @@ registers (``hold``), except ``qactive`` (register OR the AXI valid inputs) and 
 clocks. Every input goes to a register through at most: the OR of ``NP`` wakes per bank
 and the idle counter's 8-bit increment and compare (gates); the AND of the drain terms
 (``NP`` + ``NB`` + a few) and the policy (sequencer); the 8-bit down-counter with a zero
-test (wake time); the 16-bit counter and its compare (long idle). The gate enable is
-``en_q`` OR two register outputs OR ``rst_n``, ahead of the gate latch. No path needs two
+test (wake time); the 16-bit counter and its compare (long idle). The gate enable of a bank
+is ``en_q`` OR its three combinational causes (two register outputs and the AND of two) OR
+``rst_n``, ahead of the gate latch. No path needs two
 stages at 500 MHz.
 
 Checkers

@@ -257,6 +257,12 @@ victim and needs no writeback.
   while no maintenance operation is in the bank.
 - **Rate.** At most one pass per ``WB_PARAM.EAGER_INTERVAL`` cycles per bank (0 acts as 1):
   a down-counter reloaded by each pass.
+- **Clock gate.** A pass can be offered in a bank that is otherwise idle, so the offer is a
+  direct wake cause of the bank's clock gate (:doc:`power`, Wake causes): the unit's
+  ``wake`` (``eager_ok`` AND a pass due: a set listed and the interval counter run out, two
+  registers) keeps the gate open, or opens it, in every cycle in which a pass may be
+  offered, and the gate never stops a bank with a pass in flight. The interval counter runs
+  on the bank's clock, so in a gated bank it waits.
 - **Maintenance.** A maintenance operation in the bank stops eager passes; the step unit
   never sees an eager pass's outcome.
 - **Way lockdown.** Locked ways are never the covered way, and a line of an active

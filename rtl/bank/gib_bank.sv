@@ -49,6 +49,8 @@ module gib_bank #(
     output logic                  [$clog2(gib_pkg::MAX_VICTIMS+1)-1:0] vb_held_inc,
     output logic                  [$clog2(gib_pkg::MAX_VICTIMS+1)-1:0] vb_held_cnt,
     output logic                                                       eager_wrote,
+    // An eager pass may be offered: a direct wake cause of the bank's clock gate
+    output logic                                                       eager_wake,
     // Prefetcher events
            gib_pf_event_if.src                                         pf_event_o,
     // Maintenance engine
@@ -861,6 +863,7 @@ module gib_bank #(
       .inflight   (ea_inflight),
       .in_pipe    (ea_in_pipe),
       .ea_t4      (ea_t4),
+      .wake       (eager_wake),
       .t4_wrote   (mres.valid && mres.done && mres.wb),
       .wrote_q    (eager_wrote)
   );

@@ -11,7 +11,9 @@
 //   outcome never reaches the maintenance step unit, and a pass that cannot go is dropped.
 //   inflight is high from the offer through T4, so the maintenance interface is held off;
 //   in_pipe (from registers only) is high from T2 through T4, when the pass's operation kind
-//   (clean, set mode, locked ways left out) is the one T3 and T4 see.
+//   (clean, set mode, locked ways left out) is the one T3 and T4 see. wake (eager_ok and a pass
+//   due: a set listed and the interval run out, an AND of two registers) is a direct wake cause
+//   of the bank's clock gate, so the edge that takes an offer is always delivered.
 // Latency: popped in T1 in cycle k -> T4 in k + 3; wrote pulse in k + 4.
 // Handshakes: ea_valid/ea_pop (pop by T1 in the same cycle).
 module gib_bank_eager #(
@@ -42,6 +44,8 @@ module gib_bank_eager #(
     output logic                                      inflight,     // offer, T2, T3 or T4
     output logic                                      in_pipe,      // T2, T3 or T4 (register)
     output logic                                      ea_t4,        // the T4 pass is eager
+    // Clock gate: a pass may be offered (direct wake cause)
+    output logic                                      wake,
     // Outcome at T4 (one dirty line moved into the victim buffer)
     input  logic                                      t4_wrote,
     output logic                                      wrote_q
@@ -112,13 +116,26 @@ module gib_bank_eager #(
   // Rate: a down-counter reloaded by each pass (an interval of 0 acts as 1)
   // ---------------------------------------------------------------------------------------
   logic [WB_EAGER_W-1:0] gap_q;
+  logic [WB_EAGER_W-1:0] gap_d;
+  logic                  listed_d;  // a set is listed after this cycle
+  logic                  due_q;  // a set listed and the interval run out (a register)
+
+  always_comb begin
+    gap_d = gap_q;
+    if (pop) gap_d = (interval == '0) ? '0 : interval - 1'b1;
+    else if (gap_q != '0) gap_d = gap_q - 1'b1;
+  end
+
+  // Nonzero after this cycle unless a pop empties a one-set list without a push
+  assign listed_d = push || (cnt_q > CNT_ONE) || ((cnt_q == CNT_ONE) && !pop);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       gap_q <= '0;
-    end else if (pop) begin
-      gap_q <= (interval == '0) ? '0 : interval - 1'b1;
-    end else if (gap_q != '0) begin
-      gap_q <= gap_q - 1'b1;
+      due_q <= 1'b0;
+    end else begin
+      gap_q <= gap_d;
+      due_q <= listed_d && (gap_d == '0);
     end
   end
 
@@ -129,12 +146,23 @@ module gib_bank_eager #(
   logic       room;
 
   assign room = vb_count < CntW'(RoomLimit);
-  assign ea_valid = eager_ok && !empty && (gap_q == '0) && !maint_busy && !maint_req &&
-      !maint_pass && !demand_wait && room && (stage_q == '0);
+  // due_q equals !empty && (gap_q == '0), held in a register of its own
+  assign ea_valid = eager_ok && due_q && !maint_busy && !maint_req && !maint_pass &&
+      !demand_wait && room && (stage_q == '0);
   assign ea_line = line_of(CFG, '0, SET_IDX_W'(set_q[rd_q]), BANK_IDX_W'(BANK_INDEX));
   assign inflight = ea_valid || (stage_q != '0);
   assign in_pipe = stage_q != '0;
   assign ea_t4 = stage_q[2];
+
+  // Clock gate: the gate decides to close in a cycle from the bank's registered idle of the
+  // cycle before, so an offer taken by T1 in the same cycle would find the clock stopped in the
+  // next one. The wake is high in every cycle in which an offer may be made (eager_ok with a
+  // pass due), so the gate stays open, or opens, for the edge that takes it. In an idle bank
+  // nothing else holds the offer back (no maintenance operation, no demand waiting, no victim
+  // entry in use, no pass in T2-T4), so the offer is taken in the cycle the wake rises and the
+  // wake falls with it (the interval counter reloads). The counter advances on the bank's
+  // clock: in a gated bank it waits, as the list does.
+  assign wake = eager_ok && due_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -2,12 +2,12 @@
 // power, port and maintenance hold, AMBA Q-channel (device side).
 //
 // Function: one gib_pwr_gate per bank (early wake: any port's wake for the bank; direct wake:
-//   bank_req valid, maintenance req_valid) and one for the prefetcher (direct wake: prefetch
-//   events, pf_req valid); gib_pwr_seq for hold, drain, clean, retention and wake time;
-//   gib_pwr_qch for the Q-channel states. QREQn is synchronised by gib_sync_2ff. way_power_en =
-//   way_enable | ~way_off, registered, the same to every bank. Port hold = sequencer hold, or
-//   QACCEPTn low, or any bank sweeping its tags. wb_flush (the sequencer's register, quiesce
-//   states) makes the memory interface drain the victims held by write-back batching.
+//   bank_req valid, maintenance req_valid, an eager write-back pass offerable) and one for the
+//   prefetcher (direct wake: prefetch events, pf_req valid); gib_pwr_seq for hold, drain,
+//   clean, retention and wake time; gib_pwr_qch for the Q-channel states. QREQn is synchronised
+//   by gib_sync_2ff. way_power_en = way_enable | ~way_off, registered, the same to every bank.
+//   Port hold = sequencer hold, or QACCEPTn low, or any bank sweeping its tags. wb_flush (the
+//   sequencer's register, quiesce states) makes the memory interface drain the held victims.
 // Latency: port wake in k -> bank gate open from k + 1; QREQn low in q -> QACCEPTn low in q + 8
 //   on a clean idle cache; retain low -> first gated edge after ret_wake_cycles + 1 cycles.
 // Handshakes: levels toward ports and banks; four-phase Q-channel; four-phase q_clean_req /
@@ -23,16 +23,18 @@ module gib_pwr_ctrl #(
     input  logic                                           rst_n,
     input  logic                                           test_en,
     // Banks: status in, retention and way power out
-           gib_pwr_bank_if.ctrl                            bank_pwr        [NB],
+           gib_pwr_bank_if.ctrl                            bank_pwr            [NB],
     // Ports: hold out, busy and early wake in
-           gib_pwr_port_if.ctrl                            port_pwr        [NP],
+           gib_pwr_port_if.ctrl                            port_pwr            [NP],
     input  logic                   [               NP-1:0] port_inflight,
     input  logic                   [               NP-1:0] port_req_waiting,
     // Direct wake causes and drain status (monitors)
-           gib_bank_req_if.mon                             bank_req        [NB],
-           gib_maint_if.mon                                maint           [NB],
+           gib_bank_req_if.mon                             bank_req            [NB],
+           gib_maint_if.mon                                maint               [NB],
+    // An eager write-back pass may be offered (each bank's gib_bank_eager; 0 without banks)
+    input  logic                   [               NB-1:0] bank_eager_wake = '0,
            gib_pf_req_if.mon                               pf_req,
-           gib_pf_event_if.mon                             pf_event        [NB],
+           gib_pf_event_if.mon                             pf_event            [NB],
     input  logic                                           pf_idle,
     // Gated clocks
     output logic                   [               NB-1:0] bank_gclk,
@@ -74,7 +76,7 @@ module gib_pwr_ctrl #(
   logic [NB-1:0] bank_clean;
   logic [NB-1:0] bank_init;
   logic [NB-1:0] bank_wake_early;  // any port's early wake for the bank
-  logic [NB-1:0] bank_wake_now;  // flit or maintenance request presented
+  logic [NB-1:0] bank_wake_now;  // flit, maintenance request or eager pass offerable
   logic [NB-1:0] bank_en;
   logic [NB-1:0] bank_closed;
   logic [NB-1:0] bank_maint_req;
@@ -97,7 +99,10 @@ module gib_pwr_ctrl #(
     assign bank_maint_req[b]  = maint[b].req_valid;
     assign bank_pf_event[b]   = pf_event[b].valid;
     assign bank_wake_early[b] = |wake_of_port;
-    assign bank_wake_now[b]   = bank_flit[b] || bank_maint_req[b];
+    // Every way the bank can start work from idle: a flit, a maintenance request, or an
+    // eager pass that T1 may take in this cycle (fills, write responses and snoop answers
+    // reach only a bank that is not idle)
+    assign bank_wake_now[b]   = bank_flit[b] || bank_maint_req[b] || bank_eager_wake[b];
   end
 
   for (genvar p = 0; p < NP; p++) begin : g_port_status
@@ -165,8 +170,8 @@ module gib_pwr_ctrl #(
   assign quiet       = !(|port_busy) && !maint_cmd_valid && !maint_busy && !(|bank_wake_now) &&
       !pf_wake_now && !any_init;
   // Nothing in flight anywhere: quiesce may close the gates
-  assign drained     = !(|port_inflight) && (&bank_idle) && !(|bank_flit) && !(|bank_maint_req) &&
-      !maint_busy && pf_idle && !pf_wake_now && !any_init;
+  assign drained     = !(|port_inflight) && (&bank_idle) && !(|bank_wake_now) && !maint_busy &&
+      pf_idle && !pf_wake_now && !any_init;
   assign all_clean = &bank_clean;
   assign any_waiting = |port_req_waiting;
 

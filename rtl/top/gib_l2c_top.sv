@@ -250,6 +250,7 @@ module gib_l2c_top #(
   logic [NB-1:0][$clog2(gib_pkg::MAX_VICTIMS+1)-1:0] vb_held_inc;
   logic [NB-1:0][$clog2(gib_pkg::MAX_VICTIMS+1)-1:0] vb_held_cnt;
   logic [NB-1:0] eager_wrote;
+  logic [NB-1:0] eager_wake;
   logic wb_hold;
   logic eager_ok;
   logic wb_flush;
@@ -435,6 +436,7 @@ module gib_l2c_top #(
         .vb_held_inc  (vb_held_inc[b]),
         .vb_held_cnt  (vb_held_cnt[b]),
         .eager_wrote  (eager_wrote[b]),
+        .eager_wake   (eager_wake[b]),
         .pf_event_o   (pf_event[b]),
         .maint_i      (maint[b]),
         .pwr          (pwr_bank[b]),
@@ -682,6 +684,7 @@ module gib_l2c_top #(
       .port_req_waiting(port_req_waiting),
       .bank_req        (bank_req),
       .maint           (maint),
+      .bank_eager_wake (eager_wake),
       .pf_req          (pf_req),
       .pf_event        (pf_event),
       .pf_idle         (pf_idle),
