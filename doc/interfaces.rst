@@ -1203,6 +1203,7 @@ return.
    input  logic            wb_hold, eager_ok
    output logic            vb_queued, vb_level, vb_forced, vb_probe, vb_full, eager_wrote
    output logic [3:0]      vb_held_inc, vb_held_cnt
+   output logic [MAX_VICTIMS-1:0] vb_in_use // entries allocated (maintenance engine)
    output logic            eager_wake    // eager pass offerable (power controller: wake)
    gib_pf_event_if.src     pf_event_o
    gib_maint_if.bank       maint_i
@@ -1241,6 +1242,7 @@ write.
    output logic            wb_hold, eager_ok   // to every bank
    input  gib_pkg::wbatch_cfg_t  wb_cfg
    input  logic            wb_flush            // power sequencer: quiesce drain
+   input  logic            maint_drain         // maintenance engine: a clean runs (drain)
    output gib_pkg::wbatch_stat_t wb_stat       // to the register block
    output logic            mem_sr_allow        // top-level pins
    input  logic            mem_sr_active

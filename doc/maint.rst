@@ -32,6 +32,19 @@ leave open or state differently:
   write error (Bank side, Line step). Write responses of the writebacks that the operation
   itself started arrive after its done and are reported only through ``ERR_MEM_WRITE``
   (:doc:`registers`, ``MAINT_STATUS``).
+- **Decision (a clean completes with its data in memory).** A clean or clean-invalidate
+  covers every write answered before it (Coverage, below), and software relies on that data
+  being in memory once the command is ``DONE`` (the quiesce and reset rules of
+  :doc:`wbatch`). Two things stood between the two: the writebacks the command started are
+  queued in the victim buffers when the banks complete, and the victims of earlier
+  evictions that write-back batching holds (:doc:`wbatch`, Batching) are sent only on a
+  drain trigger. So while a clean or clean-invalidate command runs (range, set and way,
+  whole cache, and the quiesce clean) the engine raises ``wb_drain``, a Forced trigger of
+  the batch state that sends the held victims and keeps new ones from being held, and its
+  completion (``done``, or ``q_clean_done``) waits until every victim entry that is in use
+  when the banks have finished has had its write response (Engine timing). A way shutdown
+  (whose lines leave the way and whose writebacks stay probed in the victim buffer) and an
+  invalidate keep the completion of the banks.
 - A way shutdown of a way that is already off, and a power-up of a way that is not off,
   complete at once with no bank operation (``ERROR`` = 0). A shutdown that would leave no
   way on (every other way of the configuration already off) is refused: it completes at once
@@ -113,7 +126,10 @@ logged as ``ERR_ECC_UNCORR_VICT`` and sets ``done.error``.
 Coverage: an operation covers every write whose B response was sent before the bank took the
 operation (:doc:`ordering`, Maintenance ordering). A line step also covers writes merged into
 a pending MSHR of its line when it is taken (they complete into the line first). Writes that
-the cache accepts later may leave lines dirty again.
+the cache accepts later may leave lines dirty again. A clean or clean-invalidate command
+reports ``DONE`` only once the data of every covered write is in memory: every writeback it
+started and every victim that write-back batching held when it ran has had its write
+response (Decision (a clean completes with its data in memory)).
 
 Range split
 -----------
@@ -145,7 +161,7 @@ Engine timing
 -------------
 
 States of the command controller (``gib_maint_engine``): ``IDLE``, ``DECODE``, ``PWR_WAIT``,
-``RUN``, ``FINISH``, ``QDONE``. With the command taken in cycle *c* (``cmd_valid`` and
+``RUN``, ``WB_WAIT``, ``FINISH``, ``QDONE``. With the command taken in cycle *c* (``cmd_valid`` and
 ``cmd_ready`` high):
 
 - *c*: the command's fields are registered (they are stable while ``cmd_valid`` is high, and
@@ -170,11 +186,22 @@ States of the command controller (``gib_maint_engine``): ``IDLE``, ``DECODE``, `
   the engine is in ``FINISH``: ``done`` is high for that one cycle (*d* + 3 after the last
   completion of the slowest bank) with ``done_error`` and ``done_write``, the OR over every
   completion of the command from the banks it started; ``busy`` falls after it and
-  ``cmd_ready`` rises in the next cycle. A shutdown sets ``way_off[way]`` in the edge at
+  ``cmd_ready`` rises in the next cycle.
+- A clean or clean-invalidate (not a way shutdown) goes from ``RUN`` to ``WB_WAIT`` instead
+  when a victim entry of some bank was in use in the cycle before (the engine registers
+  every bank's ``vb_in_use``, so its copy is one cycle old): it records those entries and
+  leaves ``WB_WAIT`` (to ``FINISH``, or ``QDONE`` for the quiesce clean) in the first cycle
+  in which each recorded entry has been seen free, that is after its write response.
+  ``done`` then follows two cycles after the last of those write responses at the earliest.
+  Entries allocated later are not recorded, so the wait ends even while demand evictions
+  keep the buffers busy: it is at most the write-response time of every entry once. With
+  empty victim buffers ``done`` comes at *d* + 3 as above. ``wb_drain`` (register) is high
+  from the first ``RUN`` cycle of such a command to its last ``WB_WAIT`` cycle. A shutdown sets ``way_off[way]`` in the edge at
   which ``done`` rises. A command with no bank operation goes from ``DECODE`` to
   ``FINISH`` (``done`` in *c* + 2).
 
-``busy`` is high from *c* + 1 to the ``done`` cycle included, and through a quiesce clean.
+``busy`` is high from *c* + 1 to the ``done`` cycle included (``WB_WAIT`` too), and through a
+quiesce clean.
 ``cmd_ready`` is high only in ``IDLE`` with ``maint_hold`` low and ``q_clean_req`` low.
 
 Completion, error and lines written back
@@ -229,7 +256,8 @@ Quiesce clean
 ``q_clean_req`` and ``q_clean_done`` are the four-phase handshake of :doc:`power`. The engine
 takes ``q_clean_req`` in ``IDLE`` (after any software command it had already taken has
 completed), runs one ``MSCOPE_BANK_SWEEP`` with ``MOP_CLEAN`` per bank, and in ``QDONE``
-raises ``q_clean_done`` when every bank has completed; it holds it until ``q_clean_req`` is
+raises ``q_clean_done`` when every bank has completed and the write responses of the victim
+entries in use then have returned (Engine timing); it holds it until ``q_clean_req`` is
 low, then lowers it and returns to ``IDLE``. The clean does not pulse ``done`` (the register
 block sees no command). ``maint_hold`` blocks only software commands. The controller itself
 waits for every bank to be idle again, which includes the write responses of the writebacks.
@@ -298,6 +326,9 @@ PWRUP_SETTLE = 2)``:
    output logic                          q_clean_done
    output logic [gib_pkg::MAX_WAYS-1:0]  way_off     // shutdown complete in every bank
    input  logic [gib_pkg::MAX_WAYS-1:0]  way_pwr_on  // way_power_en as the banks see it
+   // victim buffers and write-back batching
+   input  logic [NB*MAX_VICTIMS-1:0]     vb_valid    // bank b's entries in use at b*MAX_VICTIMS
+   output logic                          wb_drain    // a clean runs: drain held victims
 
 Every output is a register. ``cmd_ready`` is a register output as well (IDLE and not held
 are registered state; ``maint_hold`` and ``q_clean_req`` are register outputs of the
@@ -318,6 +349,9 @@ free-running ``clk`` and connects:
   ``maint_cmd_bank``/``maint_cmd_set``/``maint_cmd_way``; to it ``maint_done`` = ``done``,
   ``maint_done_error`` = ``done_error``, ``maint_done_write`` = ``done_write``,
   ``maint_way_off`` = ``way_off``.
+- ``vb_valid`` = every bank's ``vb_in_use`` (its victim entries allocated, until their write
+  response); ``wb_drain`` to the memory interface's ``maint_drain`` (:doc:`wbatch`, Batching,
+  Forced trigger). An unconnected ``vb_valid`` (a unit testbench without banks) is 0.
 - With the power controller: ``maint_hold`` from it; ``maint_busy`` = ``busy``;
   ``q_clean_req`` from it; ``q_clean_done`` to it; ``way_off`` to it; ``way_pwr_on`` =
   ``pwr_bank[0].way_power_en`` (the same value goes to every bank).
@@ -536,8 +570,9 @@ Verification notes
 
 Tests (written from this chapter by the verification owner) need, besides the top-level
 races of the requirements, a bank stand-in or the real bank with its step unit. Expected
-results come from the reference model's memory image: after a clean every line of the
-covered set holds in memory the value of the last write answered before the command;
+results come from the reference model's memory image: after a clean's ``DONE`` every line
+of the covered set holds in memory the value of the last write answered before the command,
+write-back batching on or off;
 after an invalidate the lines re-read from memory; ``WROTE`` is set exactly when a covered
 line was dirty (clean and clean-invalidate); ``ERROR`` when a written-back line had an
 uncorrectable word.

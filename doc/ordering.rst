@@ -376,8 +376,10 @@ invalidate, discarded with it). A step on a set skips ways reserved by a pending
 until that fill has been written, then processes them. An operation covers every write
 whose B was sent before the operation was issued to the bank; writes accepted later may
 leave the line dirty again. Clean and clean-invalidate move dirty lines into the victim
-buffer; the operation's done is sent when the writebacks are queued, and the victim
-buffer's probe keeps later accesses ordered after them.
+buffer; a bank operation's done is sent when the writebacks are queued, and the victim
+buffer's probe keeps later accesses ordered after them. A clean or clean-invalidate command
+completes only once those writebacks, and the victims that write-back batching held, have
+had their write responses (:doc:`maint`, Engine timing).
 
 **Hazard.** A range clean-invalidate that passed a line while a write was merging into its
 pending MSHR would leave a dirty line inside the range after the operation completed.

@@ -822,8 +822,9 @@ command (``maint_cmd_ready``).
 The completion pulse ``maint_done`` in cycle *c* clears ``BUSY``, sets ``DONE``, loads
 ``ERROR`` and ``WROTE`` from ``maint_done_error`` and ``maint_done_write``, and sets
 ``IRQ_RAW.MAINT_DONE``, all from cycle *c* + 1. A completion pulse while ``BUSY`` is 0 is
-ignored (and is an assertion failure). Write responses of the writebacks a command started
-may arrive after its completion, so a memory write error is reported through the
+ignored (and is an assertion failure). A clean or clean-invalidate completes only after the
+write responses of its writebacks (:doc:`maint`, Engine timing); those of a way shutdown may
+arrive after its completion. A memory write error is reported through the
 ``ERR_MEM_WRITE`` log and not through ``ERROR``.
 
 Range registers ``MAINT_FIRST_LO`` to ``MAINT_LAST_HI`` (0x088 to 0x094, RW)

@@ -125,7 +125,7 @@ works without it).
 
 **Holdable victims.** A victim entry allocated by a miss or by an eager clean (below) is
 holdable. An entry allocated by a maintenance step is not: a maintenance operation's
-writebacks are never held (a clean's completion is expected to reach memory soon).
+writebacks are never held (a clean's completion waits for them, Maintenance cleans below).
 
 **Batch state.** ``gib_mem_sr`` keeps the batch state in a register (``PASS`` in reset)
 and tells every bank's victim buffer ``wb_hold`` = (state is ``HOLD``). While ``wb_hold`` is
@@ -149,7 +149,9 @@ an entry already popped (being read out of the line RAM or presented on ``wb_o``
      entry to ``HOLD``, and its comparison with the setting is registered
      (``hold_expired``).
   4. *Forced*: ``BATCH_EN`` = 0, the power sequencer asks for a drain (``wb_flush``,
-     Quiesce below), or some bank has a non-holdable queued entry (``vb_forced``).
+     Quiesce below), the maintenance engine runs a clean or clean-invalidate
+     (``maint_drain``, Maintenance cleans below), or some bank has a non-holdable queued
+     entry (``vb_forced``).
 
   A drain is counted by its trigger, the first of forced, level, hold time, read that is
   active (``WB_DRAIN_FORCED``, ``WB_DRAIN_LEVEL``, ``WB_DRAIN_HOLD``, ``WB_DRAIN_READ``).
@@ -205,6 +207,22 @@ particular a dirty victim of a read miss is written back while DRAM is awake for
 - A write error (SLVERR, DECERR) on a batched writeback is handled as on any writeback:
   the entry is freed, ``ERR_MEM_WRITE`` is logged with the line address and raises its
   interrupt (:doc:`errors`); the other writebacks of the batch are not affected.
+
+**Maintenance cleans.** A clean or clean-invalidate covers every write whose B was sent
+before it (:doc:`maint`, Coverage), and the data of such a write may sit in a held victim: a
+line written, then evicted while the batch state is ``HOLD``, is no longer in the cache for
+the clean to find. So while the maintenance engine runs a clean or clean-invalidate command
+of any scope (address range, set and way, whole cache, and the quiesce clean of
+``Q_POLICY.CLEAN_FIRST``) it raises ``wb_drain`` (a register, high from the command's first
+``RUN`` cycle to its last cycle before completion; ``maint_drain`` of ``gib_mem_sr``): a
+Forced trigger, so a ``HOLD`` state drains (counted in ``WB_DRAIN_FORCED`` when a victim is
+held, like every drain, once) and the batch state cannot return to ``HOLD`` while the
+command runs. The command reports ``DONE`` only after every victim entry in use when its
+banks finished has had its write response (:doc:`maint`, Engine timing), so the data of every
+write answered before the clean is in memory at ``DONE``, and software may then reset the
+cache (Reset, above). A way shutdown and an invalidate do not drain: neither promises
+memory contents (a shutdown's lines leave the way through the victim buffer, which is still
+probed).
 
 **Decision (global batch state).** One batch state for the whole cache, not one per bank:
 DRAM wakes for all banks at once, so when one bank's victims must go, the others' go too
@@ -396,7 +414,8 @@ Structure and timing
 .. code-block:: text
 
    banks: vb_level, vb_queued, vb_forced, vb_probe, vb_full, held counts (registered)
-   miss_i.valid, wr_pending, AXI handshakes, mem_sr_active, wb_flush (register)
+   miss_i.valid, wr_pending, AXI handshakes, mem_sr_active, wb_flush (register),
+   maint_drain (the maintenance engine's wb_drain, register)
           |
           v
    gib_mem_sr (every output a register)

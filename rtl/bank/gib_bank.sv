@@ -48,6 +48,8 @@ module gib_bank #(
     output logic                                                       vb_full,
     output logic                  [$clog2(gib_pkg::MAX_VICTIMS+1)-1:0] vb_held_inc,
     output logic                  [$clog2(gib_pkg::MAX_VICTIMS+1)-1:0] vb_held_cnt,
+    // Victim entries in use (allocated until their write response), for a clean's completion
+    output logic                  [          gib_pkg::MAX_VICTIMS-1:0] vb_in_use,
     output logic                                                       eager_wrote,
     // An eager pass may be offered: a direct wake cause of the bank's clock gate
     output logic                                                       eager_wake,
@@ -1169,6 +1171,7 @@ module gib_bank #(
   end
 
   assign pwr.idle      = idle_q;
+  assign vb_in_use     = vb_valid;
   assign pwr.init_busy = init_busy;
 
   gib_bank_maint #(

@@ -10,8 +10,12 @@
 //   Way lockdown: a shutdown of a locked way, or of the last way that is on and unlocked, is
 //   refused (error and locked); the include-locked flag goes with every operation; done_locked
 //   is the OR of the banks' locked flags (a locked line left, a fetched line not locked).
+//   Clean and clean-invalidate (range, set and way, whole cache, quiesce clean): wb_drain
+//   (register) drains the victims held by write-back batching while the command runs, and done
+//   waits until every victim entry in use when the banks finished has had its write response.
 // Latency: command taken in c -> DECODE c + 1 -> sequencers start c + 2 (power-up: after the
-//   settle wait) -> done the cycle after every sequencer finished; a no-op command done in c + 2.
+//   settle wait) -> done the cycle after every sequencer finished (a clean: and the victim
+//   entries in use then were freed); a no-op command done in c + 2.
 // Handshakes: cmd_valid/cmd_ready (cmd_ready low while held or busy or a quiesce clean asks);
 //   gib_maint_if valid/ready per bank; four-phase q_clean_req/q_clean_done; done is a pulse.
 module gib_maint_engine #(
@@ -19,13 +23,14 @@ module gib_maint_engine #(
     parameter  gib_pkg::cfg_t CFG          = gib_pkg::cfg_by_name(CONFIG),
     parameter  int unsigned   STEPS        = 1,
     parameter  int unsigned   PWRUP_SETTLE = 2,
-    localparam int unsigned   NB           = CFG.num_banks
+    localparam int unsigned   NB           = CFG.num_banks,
+    localparam int unsigned   VBV_W        = NB * gib_pkg::MAX_VICTIMS
 ) (
     // Clock (free-running) and reset
     input  logic                                          clk,
     input  logic                                          rst_n,
     // Banks
-           gib_maint_if.engine                            maint_o     [NB],
+           gib_maint_if.engine                            maint_o      [NB],
     // Command from the register block (stable while cmd_valid is high)
     input  logic                                          cmd_valid,
     output logic                                          cmd_ready,
@@ -50,7 +55,10 @@ module gib_maint_engine #(
     input  logic                                          q_clean_req,
     output logic                                          q_clean_done,
     output logic               [   gib_pkg::MAX_WAYS-1:0] way_off,
-    input  logic               [   gib_pkg::MAX_WAYS-1:0] way_pwr_on
+    input  logic               [   gib_pkg::MAX_WAYS-1:0] way_pwr_on,
+    // Victim buffers (entries in use, bank b at b * MAX_VICTIMS) and the write-back batching drain
+    input  logic               [               VBV_W-1:0] vb_valid = '0,
+    output logic                                          wb_drain
 );
 
   import gib_pkg::*;
@@ -76,7 +84,8 @@ module gib_maint_engine #(
     ST_PWR_WAIT = 3'd2,  // power-up: wait for the way's power
     ST_RUN      = 3'd3,  // sequencers run
     ST_FINISH   = 3'd4,  // done pulse to the register block
-    ST_QDONE    = 3'd5   // quiesce clean complete: q_clean_done until q_clean_req falls
+    ST_QDONE    = 3'd5,  // quiesce clean complete: q_clean_done until q_clean_req falls
+    ST_WB_WAIT  = 3'd6   // a clean: the writebacks in the victim buffers get their responses
   } state_e;
 
   state_e                       state_q;
@@ -125,6 +134,14 @@ module gib_maint_engine #(
   logic       [         NB-1:0] seq_req_valid;  // operation presented to bank b
   logic       [         NB-1:0] seq_done_valid;  // completion from bank b
   logic                         all_fin;
+
+  // Clean: write-back batching drain and the wait for write responses (below)
+  logic                         clean_cmd;  // clean or clean-invalidate, not a way shutdown
+  logic       [      VBV_W-1:0] vbv_q;  // entries in use in the last cycle
+  logic       [      VBV_W-1:0] wb_pend_q;  // entries whose write response done waits for
+  logic       [      VBV_W-1:0] wb_left;
+  logic                         wb_wait;
+  logic                         wb_drain_q;
 
   logic                         done_q;
   logic                         done_error_q;
@@ -238,7 +255,13 @@ module gib_maint_engine #(
       end
       ST_RUN: begin
         // The start pulse is still in the sequencers in the first RUN cycle
-        if (!start_q && all_fin) state_d = qclean_q ? ST_QDONE : ST_FINISH;
+        if (!start_q && all_fin) begin
+          if (wb_wait) state_d = ST_WB_WAIT;
+          else state_d = qclean_q ? ST_QDONE : ST_FINISH;
+        end
+      end
+      ST_WB_WAIT: begin
+        if (wb_left == '0) state_d = qclean_q ? ST_QDONE : ST_FINISH;
       end
       ST_FINISH: state_d = ST_IDLE;
       ST_QDONE: begin
@@ -300,6 +323,38 @@ module gib_maint_engine #(
   end
 
   // ---------------------------------------------------------------------------------------
+  // Clean: write-back batching drain and the wait for the writebacks' write responses
+  // ---------------------------------------------------------------------------------------
+  // A clean covers every write answered before it, and the data of those writes must be in
+  // memory when done is reported: the lines the banks wrote back, and victims of earlier
+  // evictions that write-back batching holds in the victim buffers. wb_drain makes the memory
+  // interface send the held victims (a Forced trigger) for as long as the command runs. When
+  // every sequencer has finished, every writeback the command started is in a victim entry
+  // (a bank completes an operation only after its last pass left D2), so done waits until
+  // each entry in use then has been free for a cycle: its write response has returned. Entries
+  // allocated later (demand evictions) are not waited for, so the wait is bounded by the
+  // write responses of at most every entry once. The banks' entry flags are registered here
+  // first (an entry's flag is low for at least the cycle after its response).
+  assign clean_cmd = ((op_q == MOP_CLEAN) || (op_q == MOP_CLEAN_INVALIDATE)) &&
+      (kind_range || kind_setway || kind_whole);
+  assign wb_wait = clean_cmd && (vbv_q != '0);
+  assign wb_left = wb_pend_q & vbv_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      vbv_q      <= '0;
+      wb_pend_q  <= '0;
+      wb_drain_q <= 1'b0;
+    end else begin
+      vbv_q      <= vb_valid;
+      wb_pend_q  <= (state_q == ST_RUN) ? vbv_q : wb_left;
+      wb_drain_q <= clean_cmd && ((state_d == ST_RUN) || (state_d == ST_WB_WAIT));
+    end
+  end
+
+  assign wb_drain = wb_drain_q;
+
+  // ---------------------------------------------------------------------------------------
   // Way power state
   // ---------------------------------------------------------------------------------------
   always_ff @(posedge clk) begin
@@ -327,7 +382,8 @@ module gib_maint_engine #(
       if (state_d == ST_FINISH) begin
         // Only the sequencers started by this command carry its flags
         done_error_q <= (state_q == ST_DECODE) ? dec_refuse : (|(seq_err & start_banks_q));
-        done_write_q <= (state_q == ST_RUN) && (|(seq_wrote & start_banks_q));
+        done_write_q <= ((state_q == ST_RUN) || (state_q == ST_WB_WAIT)) &&
+            (|(seq_wrote & start_banks_q));
         done_locked_q <= (state_q == ST_DECODE) ? dec_lock_refuse : (|(seq_locked & start_banks_q));
       end
       q_clean_done_q <= (state_d == ST_QDONE);

@@ -33,7 +33,8 @@ module gib_mem_if #(
     gib_mem_wr_done_if.src wb_done_o[CFG.num_banks],
     input logic [CFG.num_banks-1:0] vb_high_water,
     // Write-back batching and DRAM self-refresh (gib_mem_sr): victim buffer status per bank,
-    // batch hold and eager permission to the banks, configuration, quiesce flush, status
+    // batch hold and eager permission to the banks, configuration, quiesce flush, the drain of
+    // a maintenance clean (0 without a maintenance engine), status
     input logic [CFG.num_banks-1:0] vb_queued,
     input logic [CFG.num_banks-1:0] vb_level,
     input logic [CFG.num_banks-1:0] vb_forced,
@@ -46,6 +47,7 @@ module gib_mem_if #(
     output logic eager_ok,
     input gib_pkg::wbatch_cfg_t wb_cfg,
     input logic wb_flush,
+    input logic maint_drain = 1'b0,
     output gib_pkg::wbatch_stat_t wb_stat,
     // DRAM controller low-power handshake
     output logic mem_sr_allow,
@@ -260,6 +262,7 @@ module gib_mem_if #(
       .rst_n        (rst_n),
       .wb_cfg       (wb_cfg),
       .wb_flush     (wb_flush),
+      .maint_drain  (maint_drain),
       .miss_valid   (miss_valid),
       .wr_pending   (wr_pending),
       .m_arvalid    (m_arvalid),

@@ -7,10 +7,10 @@
 //   in the previous cycle and allow low now, so nothing is presented while the controller is
 //   in self-refresh. Batch state PASS/HOLD (wb_hold to every victim buffer): HOLD from quiet
 //   sides with batching on; PASS on a trigger (read miss or probe of a held victim, a buffer at
-//   the batch level, hold time, forced by batching off, quiesce flush or a maintenance
-//   writeback); a drain (PASS with a victim held) is counted by its first trigger. eager_ok:
-//   eager write-back allowed (reads active, DRAM awake, no flush). Wake-limit event and the
-//   status and event word for the register block.
+//   the batch level, hold time, forced by batching off, quiesce flush, a maintenance writeback
+//   queued or a maintenance clean running); a drain (PASS with a victim held) is counted by its
+//   first trigger. eager_ok: eager write-back allowed (reads active, DRAM awake, no flush).
+//   Wake-limit event and the status and event word for the register block.
 // Latency: every output is a register: a miss presented in k lowers allow in k + 1; awake
 //   follows mem_sr_active low by one cycle; a trigger in k gives PASS in k + 1.
 // Handshakes: none (levels and registered pulses).
@@ -22,9 +22,10 @@ module gib_mem_sr #(
     // Clock and reset
     input  logic                                                  clk,
     input  logic                                                  rst_n,
-    // Configuration (live) and the power sequencer's drain request
+    // Configuration (live), the power sequencer's and the maintenance engine's drain requests
     input  gib_pkg::wbatch_cfg_t                                  wb_cfg,
     input  logic                                                  wb_flush,
+    input  logic                                                  maint_drain,
     // Read and write side activity
     input  logic                  [CFG.num_banks-1:0]             miss_valid,
     input  logic                                                  wr_pending,
@@ -128,7 +129,9 @@ module gib_mem_sr #(
   assign trig_read   = (|miss_valid) || (|vb_probe);
   assign trig_level  = |vb_level;
   assign trig_hold   = hold_expired_q;
-  assign trig_forced = !wb_cfg.batch_en || wb_flush || (|vb_forced);
+  // A maintenance clean or clean-invalidate drains the held victims: it covers every write
+  // answered before it, including those whose data waits in a held victim
+  assign trig_forced = !wb_cfg.batch_en || wb_flush || maint_drain || (|vb_forced);
   assign trig_any    = trig_read || trig_level || trig_hold || trig_forced;
   assign drain       = hold_q && trig_any && any_held;
 

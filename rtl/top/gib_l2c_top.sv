@@ -251,6 +251,8 @@ module gib_l2c_top #(
   logic [NB-1:0][$clog2(gib_pkg::MAX_VICTIMS+1)-1:0] vb_held_cnt;
   logic [NB-1:0] eager_wrote;
   logic [NB-1:0] eager_wake;
+  logic [NB*gib_pkg::MAX_VICTIMS-1:0] vb_in_use;  // bank b's victim entries at b * MAX_VICTIMS
+  logic maint_wb_drain;
   logic wb_hold;
   logic eager_ok;
   logic wb_flush;
@@ -437,6 +439,7 @@ module gib_l2c_top #(
         .vb_held_cnt  (vb_held_cnt[b]),
         .eager_wrote  (eager_wrote[b]),
         .eager_wake   (eager_wake[b]),
+        .vb_in_use    (vb_in_use[b*gib_pkg::MAX_VICTIMS+:gib_pkg::MAX_VICTIMS]),
         .pf_event_o   (pf_event[b]),
         .maint_i      (maint[b]),
         .pwr          (pwr_bank[b]),
@@ -482,6 +485,7 @@ module gib_l2c_top #(
       .eager_ok     (eager_ok),
       .wb_cfg       (cfg.regs.wbatch),
       .wb_flush     (wb_flush),
+      .maint_drain  (maint_wb_drain),
       .wb_stat      (wb_stat),
       .mem_sr_allow (mem_sr_allow),
       .mem_sr_active(mem_sr_active),
@@ -658,7 +662,9 @@ module gib_l2c_top #(
       .q_clean_req (q_clean_req),
       .q_clean_done(maint_q_clean_done),
       .way_off     (maint_way_off),
-      .way_pwr_on  (pwr_bank[0].way_power_en)
+      .way_pwr_on  (pwr_bank[0].way_power_en),
+      .vb_valid    (vb_in_use),
+      .wb_drain    (maint_wb_drain)
   );
 
   // ---------------------------------------------------------------------------------------
