@@ -444,8 +444,10 @@ clock already gated (its RAMs not in retention). Each unit owns a fixed share:
        end of the cycle.
    * - 9
      - ``gib_bank``, ``gib_rsp_xbar``, ``gib_port``
-     - ``rd_ret_o.valid`` with the first half the read uses from the bank's output queue
-       (half 1 of a whole-line read in cycle 10 at the latest); the response crossbar arbitrates and multiplexes combinationally,
+     - ``rd_ret_o.valid`` with the half that holds the read's first beat from the bank's
+       output queue, for every burst shape (a WRAP burst that starts in half 1 gets half 1
+       first); the other half of a whole-line read follows in cycle 10 at the latest. The
+       response crossbar arbitrates and multiplexes combinationally,
        so ``port_rd_o.valid`` is high in the same cycle; the port writes its reorder
        buffer, bypassed at its head into its R output register.
    * - 10

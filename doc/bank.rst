@@ -192,9 +192,9 @@ Pipeline and latency
        slot; a fill's merged line into the fill response buffer; write staged.
    * - *k* + 6
      - out
-     - ``rd_ret_o.valid`` with the first half a read hit returns, from the read output
-       queue; half 1 of a read that spans both halves follows in *k* + 7. D3: a staged
-       write is written into the data RAM.
+     - ``rd_ret_o.valid`` with the first half a read hit returns (the half of its first
+       beat), from the read output queue; the other half of a read that spans both halves
+       follows in *k* + 7. D3: a staged write is written into the data RAM.
 
 A read hit therefore takes six cycles from ``req_i.valid`` to its first half on
 ``rd_ret_o``, the bank's share of the ten-cycle read-hit budget of :doc:`architecture`
@@ -759,9 +759,15 @@ pass writes at most one line).
 **Read output queue.** Four half lines in flops (a header of port, slot, half, ``last`` and
 two responses, and 256 data bits each), in front of ``rd_ret_o``. A line enters as the halves
 its request's byte range touches (:doc:`interfaces`, Read return, Decision (halves
-returned)): one entry for a read inside one half, two (half 0, then half 1) for a read
-that spans both. The hit read buffer's headers and the fill targets (``mshr_tgt_t.halves``,
-set at the MSHR allocation or merge from the flit) carry the halves. ``rd_ret_o.valid`` and
+returned)): one entry for a read inside one half, two for a read that spans both, the half
+that holds the request's first beat first (the flit's ``first_half``) and the other half
+second, marked ``last``. For every read but a WRAP burst that starts in half 1 that is half
+0, then half 1; a WRAP burst whose container is the whole line and whose first beat is at
+offset 32 or 48 lands half 1 first, so its first beat is offered in the same cycle as any
+other read's and the port starts the burst at once (:doc:`port`: the reorder buffer waits
+for the half of the first beat, whichever half arrives first). The hit read buffer's headers
+and the fill targets (``mshr_tgt_t.halves`` and ``mshr_tgt_t.first``, set at the MSHR
+allocation or merge from the flit) carry the halves and their order. ``rd_ret_o.valid`` and
 its header come from a head register, its data from the head entry, with no logic but the
 entry select, and ``rd_ret_o.ready`` only advances the head pointer. At most one line
 enters the queue a cycle, chosen from registered state and the cycle's D2 push only:
@@ -1086,7 +1092,7 @@ Figures and how they are checked
 
    * - Figure
      - Checked by
-   * - Read hit: six cycles from ``req_i.valid`` to half 0 on ``rd_ret_o`` (the bank's
+   * - Read hit: six cycles from ``req_i.valid`` to its first half on ``rd_ret_o`` (the bank's
        share of at most ten cycles from AR handshake to first R beat)
      - ``bank_hit`` (bank testbench) and ``top_perf_hit_latency`` (top level, idle cache,
        against the ten-cycle target)

@@ -56,7 +56,7 @@ Interface summary
      - port (``src``)
      - request crossbar (``dst``)
      - valid/ready
-     - ``line_req_t`` (675 bits)
+     - ``line_req_t`` (684 bits with ``line_wdata_t``)
    * - ``gib_bank_req_if``
      - request crossbar (``xbar``)
      - bank (``bank``)
@@ -194,13 +194,13 @@ stable until taken.
 **Decision (write data beside the header).** ``wdata`` is meaningful, and taken in the same
 transfer as the header, exactly when ``gib_pkg::op_has_wdata(flit.op)``: ``OP_WRITE``,
 ``OP_EXCL_WRITE`` and ``OP_ATOMIC``. For every other operation it is don't-care and the
-crossbar neither stores nor forwards it as data. The header stays small (103 bits) so that
+crossbar neither stores nor forwards it as data. The header stays small (108 bits) so that
 the queues, pipeline registers and replay entries behind the bank's entry carry only the
 header and a write data buffer index; the 576 bits of a line's write data cross the
 request crossbar once, through one register stage per bank (:doc:`xbar`), into the bank's
 write data buffer.
 
-.. list-table:: ``line_req_t`` (103 bits, first field most significant)
+.. list-table:: ``line_req_t`` (108 bits, first field most significant)
    :header-rows: 1
    :widths: 16 7 77
 
@@ -238,6 +238,13 @@ write data buffer.
      - 6
      - Last byte of the access inside this line; ``byte_first <= byte_last``. For a WRAP
        burst that wraps inside one line the range covers the whole wrap container.
+   * - ``first_half``
+     - 1
+     - Reads: the half of the line (0: bytes 0-31, 1: bytes 32-63) that holds the first
+       beat of the burst in this line. A read return of both halves sends that half first
+       (Read return, Decision (halves returned)). It differs from ``byte_first``'s half
+       only for a WRAP burst inside one line whose first beat is in half 1; 0 for other
+       operations.
    * - ``size``
      - 3
      - ``AxSIZE`` for reads, writes and exclusives. For atomics: log2 of the outbound
@@ -495,8 +502,8 @@ Read return: ``gib_rd_ret_if``
      - 0: bytes 0-31 of the line; 1: bytes 32-63.
    * - ``last``
      - 1
-     - 1: no further transfer of this line follows (the only transfer, or half 1 after
-       half 0).
+     - 1: no further transfer of this line follows (the only transfer, or the second of
+       two).
    * - ``resp``
      - 2 x 2
      - ``resp[0]`` for bytes 0-15 of the half, ``resp[1]`` for bytes 16-31; each
@@ -512,14 +519,17 @@ Read return: ``gib_rd_ret_if``
   >= 32. A beat is at most 32 bytes wide and aligned inside the line, so it never straddles
   the halves, and every beat of the line request lies in these halves (for FIXED bursts,
   WRAP containers inside a line and atomics as well: their ranges hold every beat's
-  bytes). The bank sends exactly these (one transfer, or half 0 then half 1 with no other
-  return of the same bank between them, the last marked ``last``), and the port expects
+  bytes). The bank sends exactly these (one transfer, or both: the half of ``first_half``
+  first, then the other, with no other return of the same bank between them, the last
+  marked ``last``), and the port expects
   exactly these: a half that is not returned counts as arrived at slot allocation. So a
   single-beat read, or any read inside one half, takes one 256-bit transfer and a bank
   returns such read hits at one a cycle; the architecture's two transfers per line are the
   whole-line case. For a hit, the first transfer is valid in cycle *k* + 6 after
-  ``req_i.valid`` in cycle *k*, from the bank's output queue, and a second (half 1) in
-  cycle *k* + 7 at the latest when the crossbar takes the first at once.
+  ``req_i.valid`` in cycle *k*, from the bank's output queue, and a second (the other half)
+  in cycle *k* + 7 at the latest when the crossbar takes the first at once. The first
+  transfer holds the burst's first beat, so the port starts R from it for every burst
+  shape.
 - Bank to crossbar: the crossbar's ``ready`` may be low (another bank won the port); the
   bank holds the transfer.
 - Crossbar to port: the port holds ``ready`` high at all times, since the slot was
@@ -1179,10 +1189,10 @@ over the ports with ``cfg.regs.port_weight`` and one ``gib_credit_counter``.
 Timing: combinational. Per port a round-robin arbiter over the banks for read returns and
 another for write done.
 
-**Decision (halves kept together).** A bank that has sent half 0 of a two-transfer return
-to a port (``last`` low) keeps that port's grant for half 1, so the two halves of one return
-reach the port in consecutive cycles and half 1 is never delayed behind another bank's
-return.
+**Decision (halves kept together).** A bank that has sent the first half of a two-transfer
+return to a port (``last`` low) keeps that port's grant for the second, so the two halves of
+one return reach the port in consecutive cycles and the second is never delayed behind
+another bank's return.
 
 ``gib_bank #(CONFIG, CFG, int unsigned BANK_INDEX = 0)``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1213,9 +1223,9 @@ return.
    gib_perf_if.src         perf_o
 
 Timing: ``req_i.valid`` in cycle *k* (T1 through the empty queue's bypass) to
-``rd_ret_o.valid`` with half 0 in cycle *k* + 6 for a hit: T2 *k* + 1, T3 *k* + 2, T4 *k* + 3,
-data RAM output and syndrome *k* + 4, correction into the output register *k* + 5, valid in
-*k* + 6.
+``rd_ret_o.valid`` with the first half in cycle *k* + 6 for a hit: T2 *k* + 1, T3 *k* + 2,
+T4 *k* + 3, data RAM output and syndrome *k* + 4, correction into the output register *k* + 5,
+valid in *k* + 6.
 
 The atomics and exclusives unit is inside the bank. Its contract: it receives an atomic
 flit and the line's corrected original data after the line lock is taken in T3, computes

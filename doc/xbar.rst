@@ -216,10 +216,11 @@ high. The crossbar relies on that and its bound checker asserts it.
 
 **Halves kept together.** A read return is one transfer per half line that its request
 uses (:doc:`interfaces`, Read return, Decision (halves returned)): one transfer, marked
-``last``, or half 0 then half 1 (``last`` on half 1). After a port has granted a transfer
-that is not its line's last, the next cycle's arbitration for that port is restricted to
-that bank while the bank requests the port, so the two halves reach the port in
-consecutive cycles and half 1 never waits behind another bank's return. The lock lasts one
+``last``, or two (the half of the first beat, then the other, ``last`` on the second). After
+a port has granted a transfer that is not its line's last, the next cycle's arbitration for
+that port is restricted to that bank while the bank requests the port, so the two halves
+reach the port in consecutive cycles and the second never waits behind another bank's
+return. The lock lasts one
 transfer and is set only by ``last`` low, so a bank sending single-transfer returns to one
 port gets no lock and takes its round-robin turns; the round-robin bound above still holds
 (a bank's turn is at most two transfers long).

@@ -330,6 +330,7 @@ module gib_bank #(
   logic       [                 RSLOT_W-1:0]                  hr_slot;
   logic       [                         3:0][ AXI_RESP_W-1:0] hr_resp;
   logic       [                         1:0]                  hr_halves;
+  logic                                                       hr_first;
   logic       [               LINE_BITS-1:0]                  hr_data;
   logic                                                       hr_vb;
   logic       [                VB_IDX_W-1:0]                  hr_vb_idx;
@@ -960,6 +961,7 @@ module gib_bank #(
       .hr_slot      (hr_slot),
       .hr_resp      (hr_resp),
       .hr_halves    (hr_halves),
+      .hr_first     (hr_first),
       .hr_data      (hr_data),
       .hr_vb        (hr_vb),
       .hr_vb_idx    (hr_vb_idx),
@@ -1091,6 +1093,7 @@ module gib_bank #(
       .hr_slot   (hr_slot),
       .hr_resp   (hr_resp),
       .hr_halves (hr_halves),
+      .hr_first  (hr_first),
       .hr_data   (hr_data),
       .hr_vb     (hr_vb),
       .hr_vb_idx (hr_vb_idx),

@@ -26,6 +26,7 @@ package gib_bank_pkg;
     logic [gib_pkg::PORT_IDX_W-1:0] port;
     logic [gib_pkg::RSLOT_W-1:0]    slot;    // read slot, or write slot in the low bits
     logic [1:0]                     halves;  // read: halves returned (gib_pkg::rd_ret_halves)
+    logic                           first;   // read: half of the first beat, returned first
   } mshr_tgt_t;
 
   // Source of an operation entering T1 (input priority: fill, replay, scrub, new, prefetch)

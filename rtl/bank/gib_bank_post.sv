@@ -73,6 +73,7 @@ module gib_bank_post #(
     output logic [gib_pkg::RSLOT_W-1:0] hr_slot,
     output logic [3:0][gib_pkg::AXI_RESP_W-1:0] hr_resp,
     output logic [1:0] hr_halves,
+    output logic hr_first,  // half of the first beat, returned first
     output logic [gib_pkg::LINE_BITS-1:0] hr_data,
     output logic hr_vb,  // answered from victim entry hr_vb_idx's line (hr_data unused)
     output logic [gib_pkg::VB_IDX_W-1:0] hr_vb_idx,
@@ -276,6 +277,8 @@ module gib_bank_post #(
     hr_slot   = d2.req.rslot;
     // Only the halves that the request's beats use are returned (the port expects those)
     hr_halves = rd_ret_halves(d2.req.byte_first, d2.req.byte_last);
+    // ... the half that holds its first beat first (a burst that wraps may start in half 1)
+    hr_first  = d2.req.first_half;
     hr_resp   = rd_resp;
     hr_data   = da_data;
     hr_vb     = d2.act == ACT_VB_READ;

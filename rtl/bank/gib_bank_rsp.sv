@@ -6,10 +6,10 @@
 //   bits, halves returned; or a victim entry whose line answers a read, SLVERR where poisoned,
 //   vs_rd_* when read). Fill response buffer: a descriptor per fill pushed at T4 (head
 //   target decoded into registers), its merged line written at D2. Read output queue: four half
-//   lines in flops; at most one line a cycle is loaded as the halves its request uses, chosen
-//   from registered state only: the hit head or a fill read target read from the RAM one line
-//   ahead, or a read hit at D2 with no older hit waiting straight in. Hits and fills alternate
-//   by line. rd_ret_o offers the head half from registers; its ready only advances the queue.
+//   lines in flops; at most one line a cycle is loaded as the halves its request uses, the half
+//   of its first beat first, chosen from registered state only: the hit head or a fill read
+//   target read from the RAM one line ahead, or a read hit at D2 with no older hit waiting
+//   straight in. Hits and fills alternate by line. rd_ret_o offers the head from registers.
 //   Write done output queue (two entries): hit write responses and fill write targets
 //   alternate into it. The victim buffer reads the RAM in cycles without a queue load.
 // Latency: a read hit pushed in cycle j (queue empty) offers its first half in j+1, a second
@@ -33,6 +33,7 @@ module gib_bank_rsp #(
     input logic [gib_pkg::RSLOT_W-1:0] hr_slot,
     input logic [3:0][gib_pkg::AXI_RESP_W-1:0] hr_resp,
     input logic [1:0] hr_halves,
+    input logic hr_first,  // half of the first beat, returned first
     input logic [gib_pkg::LINE_BITS-1:0] hr_data,
     input logic hr_vb,  // answered from victim entry hr_vb_idx's line, not from hr_data
     input logic [gib_pkg::VB_IDX_W-1:0] hr_vb_idx,
@@ -75,7 +76,7 @@ module gib_bank_rsp #(
   import gib_pkg::*;
   import gib_bank_pkg::*;
 
-  localparam int unsigned HdrW = PORT_IDX_W + RSLOT_W + 4 * AXI_RESP_W + 2;
+  localparam int unsigned HdrW = PORT_IDX_W + RSLOT_W + 4 * AXI_RESP_W + 3;
   localparam int unsigned HqW = HdrW + 1 + VB_IDX_W;  // hit header: oq_hdr_t, victim entry
   localparam int unsigned HwW = PORT_IDX_W + WSLOT_W + AXI_RESP_W;
   localparam int unsigned HPtrW = $clog2(HIT_DEPTH);
@@ -114,6 +115,7 @@ module gib_bank_rsp #(
     logic [RSLOT_W-1:0]         slot;
     logic [3:0][AXI_RESP_W-1:0] resp;    // one per 128 bits
     logic [1:0]                 halves;  // halves returned (gib_pkg::rd_ret_halves)
+    logic                       first;   // half of the first beat, returned first
   } oq_hdr_t;
 
   // Header of a half-line entry of the read output queue (one read return transfer)
@@ -156,7 +158,7 @@ module gib_bank_rsp #(
       .rst_n    (rst_n),
       .in_valid (hq_push),
       .in_ready (hit_rd_q_in_ready),
-      .in_data  ({hr_vb, hr_vb_idx, hr_port, hr_slot, hr_resp, hr_halves}),
+      .in_data  ({hr_vb, hr_vb_idx, hr_port, hr_slot, hr_resp, hr_halves, hr_first}),
       .out_valid(hq_valid),
       .out_ready(hq_pop),
       .out_data (hq_out),
@@ -470,8 +472,9 @@ module gib_bank_rsp #(
   logic    [LINE_BITS-1:0]                oq_wr_data;
   logic    [          1:0]                oq_wr_n;  // halves it brings (one or two)
   oq_ent_t                                w0_ent;  // its first half entry
-  oq_ent_t                                w1_ent;  // its second (half 1 of a whole line)
+  oq_ent_t                                w1_ent;  // its second (the other half of a whole line)
   logic                                   w0_h;  // half index of the first entry
+  logic                                   w1_h;  // half index of the second entry
   logic                                   rd_take;
   // Head register: valid and header of the head entry, kept apart from the entries so that
   // rd_ret_o's valid and port (the crossbar's requests) come straight from flops of low
@@ -486,6 +489,7 @@ module gib_bank_rsp #(
       ld_hdr.port   = ftgt_q.port;
       ld_hdr.slot   = ftgt_q.slot;
       ld_hdr.halves = ftgt_q.halves;
+      ld_hdr.first  = ftgt_q.first;
       for (int unsigned k = 0; k < 4; k++) ld_hdr.resp[k] = f_rd_resp;
     end else if (ld == LD_HIT) begin
       ld_hdr = oq_hdr_t'(hq_hdr);
@@ -494,6 +498,7 @@ module gib_bank_rsp #(
       ld_hdr.slot   = hr_slot;
       ld_hdr.resp   = hr_resp;
       ld_hdr.halves = hr_halves;
+      ld_hdr.first  = hr_first;
     end
   end
 
@@ -517,9 +522,12 @@ module gib_bank_rsp #(
   assign oq_wr_data = ld_fly_q ? ram_rdata[LINE_BITS-1:0] : hr_data;
   assign oq_wr_n    = oq_wr ? half_count(oq_wr_hdr.halves) : 2'd0;
 
-  // The landing line as one or two half entries: its lower used half first
+  // The landing line as one or two half entries: the half that holds the request's first beat
+  // first (a burst that wraps inside the line may start in half 1), so the port's first beat
+  // is never a cycle behind the line; the other half follows as the line's last transfer
   always_comb begin
-    w0_h           = !oq_wr_hdr.halves[0];
+    w0_h           = !oq_wr_hdr.halves[0] || (oq_wr_hdr.halves[1] && oq_wr_hdr.first);
+    w1_h           = !w0_h;
     w0_ent.port    = oq_wr_hdr.port;
     w0_ent.slot    = oq_wr_hdr.slot;
     w0_ent.half    = w0_h;
@@ -528,10 +536,10 @@ module gib_bank_rsp #(
     w0_ent.resp[1] = w0_h ? oq_wr_hdr.resp[3] : oq_wr_hdr.resp[1];
     w1_ent.port    = oq_wr_hdr.port;
     w1_ent.slot    = oq_wr_hdr.slot;
-    w1_ent.half    = 1'b1;
+    w1_ent.half    = w1_h;
     w1_ent.last    = 1'b1;
-    w1_ent.resp[0] = oq_wr_hdr.resp[2];
-    w1_ent.resp[1] = oq_wr_hdr.resp[3];
+    w1_ent.resp[0] = w1_h ? oq_wr_hdr.resp[2] : oq_wr_hdr.resp[0];
+    w1_ent.resp[1] = w1_h ? oq_wr_hdr.resp[3] : oq_wr_hdr.resp[1];
   end
 
   always_ff @(posedge clk) begin
@@ -540,7 +548,7 @@ module gib_bank_rsp #(
       oq_data_q[oq_wp_q] <= oq_wr_data[32'(w0_h)*HALF_BITS+:HALF_BITS];
       if (oq_wr_n == 2'd2) begin
         oq_ent_q[oq_wp_q+1'b1]  <= w1_ent;
-        oq_data_q[oq_wp_q+1'b1] <= oq_wr_data[LINE_BITS-1:HALF_BITS];
+        oq_data_q[oq_wp_q+1'b1] <= oq_wr_data[32'(w1_h)*HALF_BITS+:HALF_BITS];
       end
     end
   end

@@ -208,6 +208,8 @@ module gib_mshr_file #(
     t4_tgt.slot   = t4_is_wr ? RSLOT_W'(t4_req.wslot) : t4_req.rslot;
     // A read target is answered with the halves its beats use, as the port expects them
     t4_tgt.halves = t4_is_wr ? 2'b00 : rd_ret_halves(t4_req.byte_first, t4_req.byte_last);
+    // ... the half that holds its first beat first (a burst that wraps may start in half 1)
+    t4_tgt.first  = !t4_is_wr && t4_req.first_half;
   end
 
   logic            fill_take;

@@ -310,6 +310,7 @@ package gib_pkg;
     logic [SID_W-1:0]       axi_id;
     logic [LINE_OFF_W-1:0]  byte_first;   // first byte of the access in this line
     logic [LINE_OFF_W-1:0]  byte_last;    // last byte of the access in this line
+    logic                   first_half;   // reads: the half of the first beat, returned first
     logic [AXI_SIZE_W-1:0]  size;         // AxSIZE (narrow, exclusive, atomic)
     logic [AXI_ATOP_W-1:0]  atop;         // AWATOP: atomic opcode and endianness
     logic [PC_W-1:0]        pc;           // PC hash or {port, ID} context
@@ -336,7 +337,7 @@ package gib_pkg;
   endfunction
 
   // Read return: bank -> response crossbar -> port. One transfer per half line that the line
-  // request's byte range touches (rd_ret_halves): half 0, half 1, or half 0 then half 1.
+  // request's byte range touches (rd_ret_halves): half 0, half 1, or both, first_half first.
   typedef struct packed {
     logic [PORT_IDX_W-1:0]                  port;
     logic [RSLOT_W-1:0]                     rslot;

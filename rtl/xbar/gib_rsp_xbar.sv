@@ -4,8 +4,8 @@
 //   (flit.port) picks one read return and, separately, one write done a cycle. A bank whose
 //   return lost arbitration sees ready low and presents the same flit again (no loss); every
 //   requesting bank is served within CFG.num_banks grants of its port (no starvation). After a
-//   read return that is not its line's last (flit.last low: half 0 of a whole line) the port
-//   keeps that bank's grant for its next transfer if the bank presents it then (half 1), so
+//   read return that is not its line's last (flit.last low: the first half of a whole line) the
+//   port keeps that bank's grant for its next transfer if the bank presents it then, so
 //   the two halves of a line reach the port back to back; the run is two transfers at most,
 //   so the round-robin bound still holds.
 // Latency: combinational (arbitration and AND-OR mux): port valid in the same cycle as the
@@ -101,7 +101,7 @@ module gib_rsp_xbar #(
     end
 
     // Half-lock: the locked bank alone competes while it requests this port (its next transfer
-    // is the line's half 1: a bank's output queue offers a line's transfers in order).
+    // is the line's other half: a bank's output queue offers a line's transfers in order).
     assign lock_hit[p]   = lock_valid_q[p] && rd_req[p][lock_idx_q[p]];
     assign rd_req_arb[p] = lock_hit[p] ? (NB'(1) << lock_idx_q[p]) : rd_req[p];
 

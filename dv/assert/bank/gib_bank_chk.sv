@@ -3,8 +3,8 @@
 // Checks: credits: a credit pulse only for a flit removed from an input queue, and the flits
 //   held never exceed CFG.bank_queue_depth (so the crossbar's credits are exact and no flit is
 //   refused); rd_ret_o, wr_done_o, miss_o and wb_o hold valid and payload until taken; a read
-//   return that is not its line's last is half 0 and is followed by half 1 of the same slot
-//   (last), a single transfer is marked last; no response or miss request during the
+//   return that is not its line's last is followed by the other half of the same slot (last),
+//   a single transfer is marked last; no response or miss request during the
 //   tag initialisation sweep; control outputs known out of reset.
 // Latency, handshakes: observes only.
 module gib_bank_chk #(
@@ -34,7 +34,8 @@ module gib_bank_chk #(
 
   int unsigned                           held;  // flits sent and not yet credited back
   logic                                  removed_q;
-  logic                                  half1_due;
+  logic                                  half1_due;  // the line's second transfer is due
+  logic                                  half_first;  // half of the line's first transfer
   logic        [gib_pkg::PORT_IDX_W-1:0] half_port;
   logic        [   gib_pkg::RSLOT_W-1:0] half_slot;
 
@@ -47,9 +48,10 @@ module gib_bank_chk #(
       held      <= held + (req_valid ? 1 : 0) - (credit ? 1 : 0);
       removed_q <= removed;
       if (rd_valid && rd_ready) begin
-        half1_due <= !rd_flit.last;
-        half_port <= rd_flit.port;
-        half_slot <= rd_flit.rslot;
+        half1_due  <= !rd_flit.last;
+        half_first <= rd_flit.half;
+        half_port  <= rd_flit.port;
+        half_slot  <= rd_flit.rslot;
       end
     end
   end
@@ -78,8 +80,8 @@ module gib_bank_chk #(
 
   a_half_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_valid |-> (!rd_flit.last -> !rd_flit.half) && (!half1_due ||
-      (rd_flit.half && rd_flit.last && rd_flit.port == half_port && rd_flit.rslot == half_slot)))
+      rd_valid |-> (!half1_due || (rd_flit.half != half_first && rd_flit.last &&
+      rd_flit.port == half_port && rd_flit.rslot == half_slot)))
   else $error("gib_bank_chk: read return halves out of order");
 
   a_quiet_during_init :
