@@ -161,8 +161,8 @@ Engine timing
 -------------
 
 States of the command controller (``gib_maint_engine``): ``IDLE``, ``DECODE``, ``PWR_WAIT``,
-``RUN``, ``WB_WAIT``, ``FINISH``, ``QDONE``. With the command taken in cycle *c* (``cmd_valid`` and
-``cmd_ready`` high):
+``RUN``, ``WB_WAIT``, ``FINISH``, ``QDONE``. With the command taken in cycle *c*
+(``cmd_valid`` and ``cmd_ready`` high):
 
 - *c*: the command's fields are registered (they are stable while ``cmd_valid`` is high, and
   the engine keeps its own copy, so the register block may drop them after *c*).
@@ -186,19 +186,19 @@ States of the command controller (``gib_maint_engine``): ``IDLE``, ``DECODE``, `
   the engine is in ``FINISH``: ``done`` is high for that one cycle (*d* + 3 after the last
   completion of the slowest bank) with ``done_error`` and ``done_write``, the OR over every
   completion of the command from the banks it started; ``busy`` falls after it and
-  ``cmd_ready`` rises in the next cycle.
+  ``cmd_ready`` rises in the next cycle. A shutdown sets ``way_off[way]`` in the edge at
+  which ``done`` rises. A command with no bank operation goes from ``DECODE`` to
+  ``FINISH`` (``done`` in *c* + 2).
 - A clean or clean-invalidate (not a way shutdown) goes from ``RUN`` to ``WB_WAIT`` instead
   when a victim entry of some bank was in use in the cycle before (the engine registers
   every bank's ``vb_in_use``, so its copy is one cycle old): it records those entries and
   leaves ``WB_WAIT`` (to ``FINISH``, or ``QDONE`` for the quiesce clean) in the first cycle
   in which each recorded entry has been seen free, that is after its write response.
-  ``done`` then follows two cycles after the last of those write responses at the earliest.
+  ``done`` then comes three cycles after the last of those write responses reaches its bank.
   Entries allocated later are not recorded, so the wait ends even while demand evictions
   keep the buffers busy: it is at most the write-response time of every entry once. With
   empty victim buffers ``done`` comes at *d* + 3 as above. ``wb_drain`` (register) is high
-  from the first ``RUN`` cycle of such a command to its last ``WB_WAIT`` cycle. A shutdown sets ``way_off[way]`` in the edge at
-  which ``done`` rises. A command with no bank operation goes from ``DECODE`` to
-  ``FINISH`` (``done`` in *c* + 2).
+  from the first ``RUN`` cycle of such a command to its last ``RUN`` or ``WB_WAIT`` cycle.
 
 ``busy`` is high from *c* + 1 to the ``done`` cycle included (``WB_WAIT`` too), and through a
 quiesce clean.
