@@ -48,7 +48,11 @@ module gib_bank #(
     output logic                                                       vb_full,
     output logic                  [$clog2(gib_pkg::MAX_VICTIMS+1)-1:0] vb_held_inc,
     output logic                  [$clog2(gib_pkg::MAX_VICTIMS+1)-1:0] vb_held_cnt,
+    // Victim entries in use (allocated until their write response), for a clean's completion
+    output logic                  [          gib_pkg::MAX_VICTIMS-1:0] vb_in_use,
     output logic                                                       eager_wrote,
+    // An eager pass may be offered: a direct wake cause of the bank's clock gate
+    output logic                                                       eager_wake,
     // Prefetcher events
            gib_pf_event_if.src                                         pf_event_o,
     // Maintenance engine
@@ -330,6 +334,7 @@ module gib_bank #(
   logic       [                 RSLOT_W-1:0]                  hr_slot;
   logic       [                         3:0][ AXI_RESP_W-1:0] hr_resp;
   logic       [                         1:0]                  hr_halves;
+  logic                                                       hr_first;
   logic       [               LINE_BITS-1:0]                  hr_data;
   logic                                                       hr_vb;
   logic       [                VB_IDX_W-1:0]                  hr_vb_idx;
@@ -872,6 +877,7 @@ module gib_bank #(
       .inflight   (ea_inflight),
       .in_pipe    (ea_in_pipe),
       .ea_t4      (ea_t4),
+      .wake       (eager_wake),
       .t4_wrote   (mres.valid && mres.done && mres.wb),
       .wrote_q    (eager_wrote)
   );
@@ -966,6 +972,7 @@ module gib_bank #(
       .hr_slot      (hr_slot),
       .hr_resp      (hr_resp),
       .hr_halves    (hr_halves),
+      .hr_first     (hr_first),
       .hr_data      (hr_data),
       .hr_vb        (hr_vb),
       .hr_vb_idx    (hr_vb_idx),
@@ -1113,6 +1120,7 @@ module gib_bank #(
       .hr_slot   (hr_slot),
       .hr_resp   (hr_resp),
       .hr_halves (hr_halves),
+      .hr_first  (hr_first),
       .hr_data   (hr_data),
       .hr_vb     (hr_vb),
       .hr_vb_idx (hr_vb_idx),
@@ -1193,6 +1201,7 @@ module gib_bank #(
   end
 
   assign pwr.idle      = idle_q;
+  assign vb_in_use     = vb_valid;
   assign pwr.init_busy = init_busy;
 
   gib_bank_maint #(
