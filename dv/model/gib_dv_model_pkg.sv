@@ -3,7 +3,8 @@
 // Function: gib_ref_byte (values one byte may hold), gib_ref_read (a read in flight),
 //   gib_ref_lock (way lockdown and cache-as-RAM windows),
 //   gib_ref_model (the memory image as seen through the cache), gib_ref_atomic (results of
-//   the AXI5 atomics at one line). Class files are included with
+//   the AXI5 atomics at one line), gib_ref_excl (one bank's exclusive monitor) and
+//   gib_ref_excl_cache (the monitor of every bank together). Class files are included with
 //   paths relative to the repository root.
 // Latency, handshakes: none.
 package gib_dv_model_pkg;
@@ -16,6 +17,8 @@ package gib_dv_model_pkg;
   `include "dv/model/gib_ref_lock.sv"
   `include "dv/model/gib_ref_model.sv"
   `include "dv/model/gib_ref_atomic.sv"
+  `include "dv/model/gib_ref_excl.sv"
+  `include "dv/model/gib_ref_excl_cache.sv"
   /* verilator lint_on WIDTHTRUNC */
   /* verilator lint_on WIDTHEXPAND */
 endpackage

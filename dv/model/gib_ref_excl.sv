@@ -5,7 +5,9 @@
 //   invalid, at most one per {port, ID}. excl_read() arms {port, ID} with the access: the
 //   entry of that {port, ID} is rewritten, else the lowest free entry is taken, else the entry
 //   armed longest ago is replaced. lookup() is the exclusive write check: the entry of
-//   {port, ID} is valid and holds the same line, byte_first, byte_last and size.
+//   {port, ID} is valid and holds the same line, byte_first, byte_last and size (with
+//   match_access 0, the line alone: the 64-byte granule of the bank's monitor). drop() clears
+//   the entry of {port, ID} (its reservation moved to another bank's monitor).
 //   excl_write() looks up and, when armed, disarms every entry of the line (its own too);
 //   when not armed nothing changes. write_seen() is a performed write or atomic: every entry
 //   of the line of another {port, ID} is disarmed. invalidate() (maintenance invalidate)
@@ -24,17 +26,19 @@ class gib_ref_excl;
   longint stamp[];  // when armed (larger is younger)
   longint now;
   int last_victim;  // entry replaced by the last arm, or -1
+  bit match_access;  // 1: an exclusive write must repeat the read's bytes and size
 
   function new(int unsigned entries);
-    n     = entries;
-    valid = new[n];
-    port  = new[n];
-    id    = new[n];
-    line  = new[n];
-    first = new[n];
-    last  = new[n];
-    size  = new[n];
-    stamp = new[n];
+    n            = entries;
+    valid        = new[n];
+    port         = new[n];
+    id           = new[n];
+    line         = new[n];
+    first        = new[n];
+    last         = new[n];
+    size         = new[n];
+    stamp        = new[n];
+    match_access = 1'b1;
     reset();
   endfunction
 
@@ -59,6 +63,7 @@ class gib_ref_excl;
     int e;
     e = find(p, i);
     if (e < 0) return 1'b0;
+    if (!match_access) return line[e] == la;
     return line[e] == la && first[e] == f && last[e] == l && size[e] == s;
   endfunction
 
@@ -115,6 +120,13 @@ class gib_ref_excl;
 
   function void invalidate(logic [gib_pkg::LINE_ADDR_W-1:0] la);
     disarm(la, 1'b0, '0, '0);
+  endfunction
+
+  // The entry of {p, i}, whatever its line, is cleared
+  function void drop(logic [gib_pkg::PORT_IDX_W-1:0] p, logic [gib_pkg::SID_W-1:0] i);
+    int e;
+    e = find(p, i);
+    if (e >= 0) valid[e] = 1'b0;
   endfunction
 
   function logic [63:0] valid_vec();
