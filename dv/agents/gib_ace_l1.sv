@@ -10,14 +10,16 @@
 //                                   first writes back or evicts its own copy)
 //     write_unique / write_nosnoop(addr, n, data, bresp)
 //     atomic(addr, atop, n, opnd, cmp, old, resp)   shareable AXI5 atomic (ATOP_SWAP,
-//                                   ATOP_CMP: n = 4 with outbound 8 bytes, ATOP_LDADD)
+//                                   ATOP_CMP: n = 4 with outbound 8 bytes, ATOP_LDADD); an
+//                                   atomic queued with nonshare set is non-shareable (the L1
+//                                   first writes back or evicts its own copy)
 //     evict(la)                     WriteBack (dirty), Evict or silently dropped (clean)
 //     flush()                       every line out (WriteBack or Evict, never silent)
 //   n = 1, 2, 4 or 8 bytes, aligned; byte k of an access is data[8k+:8]. A victim is evicted
 //   as evict() does. A line with a WriteBack or Evict outstanding stays in the write-back
 //   buffer, answers snoops from there, and no new transaction goes to it until its B.
-//   RACK follows every last R beat, an atomic's too (0 to rack_delay_max cycles later), WACK
-//   every B.
+//   RACK follows every last R beat (0 to rack_delay_max cycles later), an atomic's only while
+//   rack_atomic is set, WACK every B.
 //   Snoops: AC taken with acready_pct; each response is given in AC order 0 to cr_delay_max
 //   cycles later, never waiting for the L1's own transactions. CleanInvalid invalidates;
 //   ReadClean keeps SharedClean (or drops the line, rc_drop_pct, IsShared = 0); dirty data is
@@ -65,6 +67,7 @@ class gib_ace_l1;
   int unsigned acready_pct;
   int unsigned cr_delay_max;
   int unsigned rack_delay_max;
+  bit rack_atomic;  // RACK also after an atomic's last R beat
   int unsigned silent_evict_pct;
   int unsigned rc_drop_pct;
   int unsigned rready_pct;
@@ -130,6 +133,7 @@ class gib_ace_l1;
     acready_pct      = 70;
     cr_delay_max     = 20;
     rack_delay_max   = 3;
+    rack_atomic      = 1'b1;
     silent_evict_pct = 25;
     rc_drop_pct      = 0;
     rready_pct       = 90;
@@ -668,6 +672,11 @@ class gib_ace_l1;
       end
       gib_ace_l1_op::OP_ATOMIC: begin
         logic [511:0] d;
+        // A non-shareable atomic is not snooped: the L1 gives up its own copy first
+        if (hit && o.nonshare) begin
+          start_evict(s, w, 1'b0);
+          return;
+        end
         t       = new_tx(gib_ace_l1_op::TX_ATOMIC, la, o);
         t.has_w = 1'b1;
         t.has_r = 1'b1;
@@ -1008,11 +1017,13 @@ class gib_ace_l1;
                               "RLAST = %0b on beat %0d of %s", vif.rlast, beat, t.sprint()));
           t.beats_done = t.beats();
           t.axi.t_done = cyc;
-          // RACK after every last R beat, an atomic's read data included (AMBA ACE: every
-          // read response is acknowledged, in R order)
+          // RACK after every last R beat (AMBA ACE: every read response is acknowledged, in
+          // R order); after an atomic's read data only with rack_atomic
           if (t.tx != gib_ace_l1_op::TX_ATOMIC) rd_id[id] = null;
-          rack_due.push_back(next_due(last_rack, rack_delay_max));
-          last_rack = rack_due[$];
+          if (t.tx != gib_ace_l1_op::TX_ATOMIC || rack_atomic) begin
+            rack_due.push_back(next_due(last_rack, rack_delay_max));
+            last_rack = rack_due[$];
+          end
           foreach (obs[i]) obs[i].tx_done(port, t, cyc);
           read_complete(t);
           if (t.tx == gib_ace_l1_op::TX_ATOMIC && t.b_seen) wr_id[id] = null;
@@ -1050,6 +1061,12 @@ class gib_ace_l1;
       void'(cd_poison_q.pop_front());
       void'(cd_last_q.pop_front());
     end
+  endfunction
+
+  // WriteNoSnoop and non-shareable atomics go out with AWDOMAIN non-shareable
+  function bit nonshare_write(gib_ace_l1_op t);
+    if (t.tx == gib_ace_l1_op::TX_WRITE_NOSNOOP) return 1'b1;
+    return t.tx == gib_ace_l1_op::TX_ATOMIC && t.parent.nonshare;
   endfunction
 
   function longint next_due(longint last, int unsigned dmax);
@@ -1122,7 +1139,7 @@ class gib_ace_l1;
       vif.awuser   <= '0;
       vif.awatop   <= (aw_cur.tx == gib_ace_l1_op::TX_ATOMIC) ? aw_cur.parent.atop : 6'b0;
       vif.awbar    <= 2'b00;
-      vif.awdomain <= (aw_cur.tx == gib_ace_l1_op::TX_WRITE_NOSNOOP) ? DOM_NONSHARE : DOM_INNER;
+      vif.awdomain <= nonshare_write(aw_cur) ? DOM_NONSHARE : DOM_INNER;
       case (aw_cur.tx)
         gib_ace_l1_op::TX_WRITE_BACK: vif.awsnoop <= gib_pkg::AWSNOOP_WRITE_BACK;
         gib_ace_l1_op::TX_EVICT:      vif.awsnoop <= gib_pkg::AWSNOOP_EVICT;

@@ -44,6 +44,7 @@ class gib_ace_l1_op;
   logic         [511:0] data;  // store data / load result, byte k of the access at [8k+:8]
   logic         [ 63:0] cmp;  // AtomicCompare: the compare value
   logic         [  5:0] atop;
+  bit                   nonshare;  // OP_ATOMIC: non-shareable (AWDOMAIN 00), else shareable
   logic         [  1:0] resp;  // worst RRESP[1:0] or BRESP of a non-cached access or atomic
   bit                   done;
   longint               t_queued;
@@ -77,6 +78,7 @@ class gib_ace_l1_op;
     data       = '0;
     cmp        = '0;
     atop       = '0;
+    nonshare   = 1'b0;
     resp       = '0;
     done       = 1'b0;
     t_queued   = -1;
