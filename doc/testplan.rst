@@ -230,6 +230,17 @@ Top-level tests
        full-line write clears it and an atomic then executes exactly); cover property
        ``c_atomic_dirty_ue`` of ``gib_tb_post_cov`` (an atomic finding an uncorrectable word
        in a dirty line at D2), checked by ``make coverage``
+   * - ``tb_top_excl_monitor``
+     - The exclusive monitor against its model (``gib_ref_excl_cache``, one reservation per
+       port and ID across banks): ``top_excl_maint_inval`` (an exclusive read, then an
+       invalidate of its line by range, by set and way over every way of the set, or of the
+       whole cache: the exclusive write answers OKAY and writes nothing), ``top_excl_id_banks``
+       (an exclusive read in bank 0, a plain write of the same ID, an exclusive read in bank 1:
+       the exclusive write to bank 0 answers OKAY, the plain write's bytes stay; the one to
+       bank 1 answers EXOKAY)
+     - both
+     - fail on this tree: the exclusive write answers EXOKAY and writes (the invalidate does
+       not disarm; each bank keeps its own reservation of the pair)
    * - ``tb_top_maint``
      - Clean, invalidate, clean-invalidate by range, set/way and whole cache, under
        traffic; way shutdown and power-up
@@ -972,6 +983,20 @@ eviction pressure (``top_snoop_backinv``) are the L1 model's tests
        back as stored
      - ``snoop_backinv``
      - passes in both
+   * - ``top_excl_coh_write``, ``top_excl_coh_read``
+     - ``dv/tests/mk/dvtop_excl.mk``. Per bank: L1 0 holds the line SharedClean; the DMA
+       port's exclusive read and write of 8 bytes answer EXOKAY; L1 0 is then Invalid (one
+       CleanInvalid) and its next load returns the new bytes. L1 0 holds a line UniqueDirty
+       after a one-byte store; the DMA port's exclusive read returns the store (EXOKAY), its
+       exclusive write answers EXOKAY and L1 0 then loads the written bytes
+     - exclusive monitor model, the tests' line images
+     - fail on this tree: exclusives of a port without an L1 are not snooped
+   * - ``top_excl_atomic_rack``
+     - Port 0 coherent, its L1 pulsing RACK after each read and none after atomics: twelve
+       AtomicLoad ADD of 8 bytes, shareable and non-shareable alternately, complete with the
+       old values of ``gib_ref_atomic``; a later load completes
+     - ``gib_ref_atomic``, the test's line image
+     - fails on this tree: the seventh atomic is never answered
 
 Cover points (``gib_tb_snoop_cov`` bound to ``gib_l2c_top``, from the top-level ACE ports
 alone; ``gib_tb_snoop_bank_cov`` bound to every ``gib_bank``, from its snoop event port;
