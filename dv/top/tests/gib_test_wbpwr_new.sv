@@ -3,9 +3,11 @@
 //   batching, Architecture and Power chapters) and their names, included in gib_tb_pkg after
 //   the other tests.
 //
-// Function: includes the test classes; new_wbpwr_test() returns the test of a +test name of this
-//   group, null for any other name (gib_tb_pkg::new_test() falls back to it).
+// Function: includes the observations of the eager write-back probe and the test classes;
+//   new_wbpwr_test() returns the test of a +test name of this group, null for any other name
+//   (gib_tb_pkg::new_test() falls back to it).
 // Latency, handshakes: none.
+`include "dv/top/gib_tb_eager_obs.sv"
 
 function automatic gib_test_base new_wbpwr_test(string name, gib_tb_env env);
   case (name)
