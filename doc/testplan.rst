@@ -872,6 +872,16 @@ the full-system random test.
        with DRAM awake; ``SR_EN`` set over a held victim lets the memory enter
      - five self-refresh entries at least (checked)
      - passes: ``top_wbatch_regs``, ``top_wbatch_regs_client``
+   * - ``top_wbpwr_clean_held``
+     - A victim held in self-refresh (``SR_EN`` and ``BATCH_EN``, ``LEVEL`` *V*, no hold
+       limit, partition 0 on way 0 only, the set's other line invalidated by range) against a
+       whole-cache clean (``_clean_inval_held``: clean-invalidate; ``_range_clean_held``,
+       ``_range_inval_held``: the same by range over the held line): DONE, then the line in
+       memory as the model has it within exit latency + 200 cycles, written once, one exit,
+       one drain, ``WB_STATUS.HELD`` 0 (``dv/tests/mk/dvtop_wbpwr.mk``)
+     - the victim held (``WB_STATUS``), no memory write before the clean (checked)
+     - fails on this tree: whole-cache, the line not in memory after DONE (``WB_STATUS``
+       0x107); by range, no DONE (the line step waits for the held entry)
 
 Cover points (``gib_tb_wbatch_cov`` bound to ``gib_mem_sr``; checked by ``make coverage``
 from ``dv/coverage/cover_points.txt``): a drain by each trigger as the chapter counts it

@@ -8,9 +8,15 @@
 //   (gib_tb_pkg::new_test() falls back to it).
 // Latency, handshakes: none.
 `include "dv/top/gib_tb_eager_obs.sv"
+`include "dv/top/tests/gib_test_wbpwr_clean_held.sv"
 
 function automatic gib_test_base new_wbpwr_test(string name, gib_tb_env env);
   case (name)
+    "wbpwr_clean_held": begin
+      gib_test_wbpwr_clean_held t_clean_held;
+      t_clean_held = new(env);
+      return t_clean_held;
+    end
     default: return null;
   endcase
 endfunction
