@@ -1011,6 +1011,13 @@ Performance tests
      - at most 10 cycles
      - passes: ``top_perf_hit_latency_gated`` (10 cycles; the bank's closed gate before
        each AR checked by the probe ``gib_tb_pwr_probe``), ``top_perf_hit_latency``
+   * - Read-hit latency, every burst shape
+     - Gating at its reset settings, prefetch off, cache idle; per port and bank one resident
+       line read as a whole-line WRAP (``ARLEN`` beats a line - 1) from every beat, and INCR
+       from every beat to the line end; data against the model, no memory read
+       (``top_wbpwr_hit_wrap``, both configurations)
+     - at most 10 cycles
+     - fails on this tree: WRAP from the upper half 11 cycles, every other shape 10
    * - Hit bandwidth
      - Ports 0 to 3 issue 64-byte line reads (``ARLEN`` 3, 128-bit) to preloaded lines
        spread over all banks, at least four outstanding per port, ``RREADY`` high; R

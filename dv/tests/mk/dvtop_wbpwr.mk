@@ -28,3 +28,4 @@ $(eval $(call wbpwr_test,wbpwr_range_clean_held,$(WBPWR_HELD) +case=range,\
   $(WBPWR_HELD) +case=range))
 $(eval $(call wbpwr_test,wbpwr_range_inval_held,$(WBPWR_HELD) +case=range_ci,\
   $(WBPWR_HELD) +case=range_ci))
+$(eval $(call wbpwr_test,wbpwr_hit_wrap,+test=wbpwr_hit_wrap,+test=wbpwr_hit_wrap))

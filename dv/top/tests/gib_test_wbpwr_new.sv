@@ -9,6 +9,7 @@
 // Latency, handshakes: none.
 `include "dv/top/gib_tb_eager_obs.sv"
 `include "dv/top/tests/gib_test_wbpwr_clean_held.sv"
+`include "dv/top/tests/gib_test_wbpwr_hit_wrap.sv"
 
 function automatic gib_test_base new_wbpwr_test(string name, gib_tb_env env);
   case (name)
@@ -16,6 +17,11 @@ function automatic gib_test_base new_wbpwr_test(string name, gib_tb_env env);
       gib_test_wbpwr_clean_held t_clean_held;
       t_clean_held = new(env);
       return t_clean_held;
+    end
+    "wbpwr_hit_wrap": begin
+      gib_test_wbpwr_hit_wrap t_hit_wrap;
+      t_hit_wrap = new(env);
+      return t_hit_wrap;
     end
     default: return null;
   endcase
