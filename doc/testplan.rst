@@ -269,6 +269,16 @@ Top-level tests
        and by a prefetch flit), ``top_qch_clean_cases_c1*`` to ``_c3*`` (clean-first quiesce
        under traffic with a way shut down, with long-idle retention on, with both); results
        in the README's known issues
+   * - ``tb_top_wbpwr_eager_gate``
+     - Eager write-back passes of bank 0 against its clock gate while DRAM is busy: 60 tries,
+       the start of the passes swept over the bank's idle count, then wakes at random
+       spacing; ``a_closed_only_idle`` of ``gib_pwr_gate_chk`` never fires, data against the
+       model; passes (probe ``gib_tb_eager_probe``) and gate closures between passes required
+       non-zero
+     - both
+     - fails on this tree (the assertion fires): ``top_wbpwr_eager_gate*``
+       (``CG_IDLE_CYCLES`` 3 and ``EAGER_INTERVAL`` 16, smallest 5 and 13) and
+       ``top_wbpwr_eager_gate_reset*`` (reset values 8 and 16)
    * - ``tb_top_apb``
      - Register access through the clock crossing, reset values, error logs,
        interrupt status, enable and raw, counters

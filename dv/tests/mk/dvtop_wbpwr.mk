@@ -29,3 +29,10 @@ $(eval $(call wbpwr_test,wbpwr_range_clean_held,$(WBPWR_HELD) +case=range,\
 $(eval $(call wbpwr_test,wbpwr_range_inval_held,$(WBPWR_HELD) +case=range_ci,\
   $(WBPWR_HELD) +case=range_ci))
 $(eval $(call wbpwr_test,wbpwr_hit_wrap,+test=wbpwr_hit_wrap,+test=wbpwr_hit_wrap))
+# Clock-gate idle time and eager interval: a setting that puts a pass next to the gate's
+# closing (main 3 and 16, smallest 5 and 13), and the reset values 8 and 16
+$(eval $(call wbpwr_test,wbpwr_eager_gate,+test=wbpwr_eager_gate +cg_idle=3 +eager_interval=16,\
+  +test=wbpwr_eager_gate +cg_idle=5 +eager_interval=13))
+$(eval $(call wbpwr_test,wbpwr_eager_gate_reset,\
+  +test=wbpwr_eager_gate +cg_idle=8 +eager_interval=16,\
+  +test=wbpwr_eager_gate +cg_idle=8 +eager_interval=16))

@@ -10,6 +10,7 @@
 `include "dv/top/gib_tb_eager_obs.sv"
 `include "dv/top/tests/gib_test_wbpwr_clean_held.sv"
 `include "dv/top/tests/gib_test_wbpwr_hit_wrap.sv"
+`include "dv/top/tests/gib_test_wbpwr_eager_gate.sv"
 
 function automatic gib_test_base new_wbpwr_test(string name, gib_tb_env env);
   case (name)
@@ -22,6 +23,11 @@ function automatic gib_test_base new_wbpwr_test(string name, gib_tb_env env);
       gib_test_wbpwr_hit_wrap t_hit_wrap;
       t_hit_wrap = new(env);
       return t_hit_wrap;
+    end
+    "wbpwr_eager_gate": begin
+      gib_test_wbpwr_eager_gate t_eager_gate;
+      t_eager_gate = new(env);
+      return t_eager_gate;
     end
     default: return null;
   endcase
