@@ -8,11 +8,11 @@
 //   memory access); the memory model enters self-refresh; a full-line write of W in V's set
 //   evicts V (held: WB_STATUS HOLD, HELD = 1, no memory write); W invalidated by range (WROTE
 //   0; the model allows, then adopts memory's value of W), V still held. Then the case's
-//   clean: DONE, and V in memory within exit latency + 200 cycles after DONE (done is sent
-//   when the writebacks are queued: maintenance chapter, Maintenance ordering) holding V's
+//   clean: DONE, and V's writeback complete (its B) when DONE is seen, the memory holding V's
 //   bytes as the reference model has them, written once, one self-refresh exit, one drain,
-//   WB_STATUS.HELD 0. Ends with BATCH_EN cleared, a read-back (scoreboard), a whole-cache
-//   clean and the memory image against the model.
+//   WB_STATUS.HELD 0 (the writeback's cycles printed, waited for up to exit latency + 200
+//   cycles). Ends with BATCH_EN cleared, a read-back (scoreboard), a whole-cache clean and
+//   the memory image against the model.
 // Latency, handshakes: memory read 40, write 20 cycles, full speed; self-refresh idle time 32
 //   cycles, exit latency 100; a clean is polled for at most 600 MAINT_STATUS reads.
 class gib_test_wbpwr_clean_held extends gib_test_wbatch_base;
@@ -137,6 +137,10 @@ class gib_test_wbpwr_clean_held extends gib_test_wbatch_base;
     t_done         = env.mem.cyc;
     in_mem_at_done = mon_wb.first_write(v, t0) >= 0;
     check(!st[ST_ERROR], $sformatf("%s: ERROR set (status %08h)", op_name(op), st));
+    // A clean's completion is the point after which software may reset (write-back batching
+    // chapter, Reset): the held line must be in memory when DONE is seen
+    check(in_mem_at_done, $sformatf(
+          "%s: DONE with the held victim V %010h not yet written to memory", op_name(op), v));
     wait_write(v, t0, DRAIN_TIME, idx);
     wb_status(ws);
     if (idx >= 0)
