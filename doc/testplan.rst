@@ -280,6 +280,16 @@ Top-level tests
        and by a prefetch flit), ``top_qch_clean_cases_c1*`` to ``_c3*`` (clean-first quiesce
        under traffic with a way shut down, with long-idle retention on, with both); results
        in the README's known issues
+   * - ``tb_top_wbpwr_eager_gate``
+     - Eager write-back passes of bank 0 against its clock gate while DRAM is busy: 60 tries,
+       the start of the passes swept over the bank's idle count, then wakes at random
+       spacing; ``a_closed_only_idle`` of ``gib_pwr_gate_chk`` never fires, data against the
+       model; passes (probe ``gib_tb_eager_probe``) and gate closures between passes required
+       non-zero
+     - both
+     - fails on this tree (the assertion fires): ``top_wbpwr_eager_gate*``
+       (``CG_IDLE_CYCLES`` 3 and ``EAGER_INTERVAL`` 16, smallest 5 and 13) and
+       ``top_wbpwr_eager_gate_reset*`` (reset values 8 and 16)
    * - ``tb_top_apb``
      - Register access through the clock crossing, reset values, error logs,
        interrupt status, enable and raw, counters
@@ -883,6 +893,16 @@ the full-system random test.
        with DRAM awake; ``SR_EN`` set over a held victim lets the memory enter
      - five self-refresh entries at least (checked)
      - passes: ``top_wbatch_regs``, ``top_wbatch_regs_client``
+   * - ``top_wbpwr_clean_held``
+     - A victim held in self-refresh (``SR_EN`` and ``BATCH_EN``, ``LEVEL`` *V*, no hold
+       limit, partition 0 on way 0 only, the set's other line invalidated by range) against a
+       whole-cache clean (``_clean_inval_held``: clean-invalidate; ``_range_clean_held``,
+       ``_range_inval_held``: the same by range over the held line): DONE, then the line in
+       memory as the model has it within exit latency + 200 cycles, written once, one exit,
+       one drain, ``WB_STATUS.HELD`` 0 (``dv/tests/mk/dvtop_wbpwr.mk``)
+     - the victim held (``WB_STATUS``), no memory write before the clean (checked)
+     - fails on this tree: whole-cache, the line not in memory after DONE (``WB_STATUS``
+       0x107); by range, no DONE (the line step waits for the held entry)
 
 Cover points (``gib_tb_wbatch_cov`` bound to ``gib_mem_sr``; checked by ``make coverage``
 from ``dv/coverage/cover_points.txt``): a drain by each trigger as the chapter counts it
@@ -1026,6 +1046,13 @@ Performance tests
      - at most 10 cycles
      - passes: ``top_perf_hit_latency_gated`` (10 cycles; the bank's closed gate before
        each AR checked by the probe ``gib_tb_pwr_probe``), ``top_perf_hit_latency``
+   * - Read-hit latency, every burst shape
+     - Gating at its reset settings, prefetch off, cache idle; per port and bank one resident
+       line read as a whole-line WRAP (``ARLEN`` beats a line - 1) from every beat, and INCR
+       from every beat to the line end; data against the model, no memory read
+       (``top_wbpwr_hit_wrap``, both configurations)
+     - at most 10 cycles
+     - fails on this tree: WRAP from the upper half 11 cycles, every other shape 10
    * - Hit bandwidth
      - Ports 0 to 3 issue 64-byte line reads (``ARLEN`` 3, 128-bit) to preloaded lines
        spread over all banks, at least four outstanding per port, ``RREADY`` high; R
