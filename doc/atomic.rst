@@ -671,7 +671,9 @@ cycle after that bank's T4 (below); lookups are at T3.
 - **Disarm:** at T4 of a pass that performs a write to the line (``OP_WRITE`` hit write,
   merge, allocation or full-line write; an atomic with ``ACT_ATOMIC``, whether or not its
   compare matches or its data turns out uncorrectable), every entry of the line whose
-  {port, ID} differs from the writer's is disarmed. A maintenance invalidate (which may
+  {port, ID} differs from the writer's is disarmed. An update pass of the snoop filter that
+  writes an L1's dirty data into the line (:doc:`snoop`) disarms every entry of the line: the
+  data holds a store made since the line's last snoop. A maintenance invalidate (which may
   discard data) disarms every entry of the line: at T4 of each step pass with the operation
   ``MOP_INVALIDATE`` (by address range, by set and way, whole cache), every way that the
   pass makes invalid gives its line (``mx_inv_en``, ``mx_inv_line``; the line rebuilt from

@@ -431,10 +431,11 @@ axi_id)`` is armed with its line (64-byte granule; address, size and length are 
 compared). A write that updates the line from another ``(port, axi_id)`` (``OP_WRITE``, a
 successful ``OP_EXCL_WRITE``, any performed ``OP_ATOMIC``) disarms that line's entries;
 the writer's own entry stays armed, except that a successful exclusive write disarms every
-entry of the line, its own included. A maintenance invalidate (which may discard data: by
-address range, by set and way, whole cache) disarms every entry of each line it makes
-invalid; for passes by set and way and for the whole cache the line is rebuilt from the
-way's stored tag, the set and the bank. Evictions, cleans, clean-invalidates (the way
+entry of the line, its own included. An update pass that writes an L1's dirty data into
+the line (snoop filter) disarms every entry of the line. A maintenance invalidate (which
+may discard data: by address range, by set and way, whole cache) disarms every entry of
+each line it makes invalid; for passes by set and way and for the whole cache the line is
+rebuilt from the way's stored tag, the set and the bank. Evictions, cleans, clean-invalidates (the way
 shutdown's included: they write dirty data back and discard none) and reads do not disarm.
 Reset clears the monitor. One ``(port, axi_id)`` holds one reservation in the whole cache
 (AMBA AXI Protocol Specification, section A7.2: the monitor monitors one address per

@@ -112,13 +112,13 @@ answered OKAY with nothing written and sends no snoop; an armed one snoops as a 
 looks the monitor up again when it re-enters after the update pass and answers EXOKAY once
 performed (OKAY, nothing written, if a write of another requester disarmed the line
 meanwhile); an exclusive read that snoops arms at T4 of its pass after the update pass, the
-one that reads the line. The update pass is no write to the monitor, nor are the ReadUnique,
-CleanUnique and MakeUnique that let an L1 store: a store that an L1 performs between the
-exclusive read and the exclusive write and that reaches the cache by the exclusive write's
-own snoop does not fail the exclusive write, whose bytes are then merged over the L1's data
-(one written back by a WriteBack before it disarms the line as any write does). Locks and
-counters shared with the cores with L1s therefore use AXI5 atomics (Decision (spinlocks)
-above), not exclusives.
+one that reads the line. An update pass that writes an L1's dirty data into the line
+disarms every entry of the line (:doc:`atomic`, Exclusive monitor, Disarm): the data holds a
+store that the L1 made since the line's last snoop, and an exclusive read arms only after the
+snoop of a unique holder, so such a store came after the exclusive read. A store that an L1
+performs between the exclusive read and the exclusive write therefore fails the exclusive
+write (OKAY, nothing written), whether it reaches the cache by the exclusive write's own
+snoop, by another snoop or by a WriteBack (a write, which disarms as any write does).
 
 On a coherent port with ``SNP_CTRL.EN`` clear every request is ``COH_NONE``: the ACE fields
 are ignored and no snoop is ever sent to it. A coherent port with the enable set has no

@@ -635,17 +635,20 @@ module gib_tag_exec #(
 
   // Exclusive monitor, from the final action: an exclusive read that reads the line (hit,
   // merge or allocation) arms its {port, ID}; a performed write or an atomic disarms the line,
-  // keeping the writer's own entry except for an exclusive write
+  // keeping the writer's own entry except for an exclusive write. An update pass that writes
+  // an L1's dirty data disarms every entry of the line: the data holds a store made since the
+  // line's last snoop, and an exclusive read arms only after the snoop of a unique holder
   logic wr_act4;
   logic wr_done4;
+  logic upd_wr;  // an update pass writes an L1's dirty data (snoop filter, below)
   assign wr_act4 = (x.act == ACT_HIT_WRITE) || (x.act == ACT_MERGE) ||
       (((x.act == ACT_ALLOC) || (x.act == ACT_FULL_WR) || (x.act == ACT_CAR_FILL)) && go);
   assign wr_done4 = op_is_write(s4_op.req.op) && wr_act4;
   assign mx_arm_en = s4_op.valid && s4_op.req.op == OP_EXCL_READ &&
       (x.act == ACT_HIT_READ || x.act == ACT_MERGE || (x.act == ACT_ALLOC && go) ||
        (x.act == ACT_CAR_FILL && go) || x.act == ACT_VB_READ);
-  assign mx_dis_en = s4_op.valid && (wr_done4 || x.act == ACT_ATOMIC);
-  assign mx_keep_own = s4_op.req.op != OP_EXCL_WRITE;
+  assign mx_dis_en = s4_op.valid && (wr_done4 || x.act == ACT_ATOMIC || upd_wr);
+  assign mx_keep_own = (s4_op.req.op != OP_EXCL_WRITE) && !upd_wr;
   assign vict_valid = v_valid;
   assign vict_dirty = v_dirty;
 
@@ -678,7 +681,6 @@ module gib_tag_exec #(
   logic              bi_go;  // a miss's victim is back-invalidated
   logic              trk_fetch;  // a tracking read's targetless fetch: waits for its MSHR
   logic              is_upd;
-  logic              upd_wr;
   entry_t            upd_e;
   logic   [Ways-1:0] upd_oh;
 

@@ -493,11 +493,6 @@ and snoop filter chapter, Bank implementation); the first two block the release:
 - A maintenance pass that waits for a back-invalidation retries through T1 (no wait
   condition), and a snoop timeout during maintenance is only logged; a second snoop error
   event of one kind while one is pending in a bank is lost (counted once).
-- An exclusive write of a port without an L1 is not failed by a store that an L1 made to the
-  line after the exclusive read when that store reaches the cache by the exclusive write's own
-  snoop (the update pass and the L1's ReadUnique, CleanUnique or MakeUnique do not disarm the
-  monitor): the exclusive pair answers EXOKAY over the L1's store. The snoop filter chapter
-  gives locks and counters shared with the L1 cores to AXI5 atomics.
 
 Fixed in this release and found by its tests:
 
