@@ -305,8 +305,8 @@ pending MSHR):
      - ``ACT_RESP``: SLVERR (on the read return too, data zero, for Load, Swap and
        Compare); or ``WAIT_RSP``.
    * - read or exclusive read (either read-allocate hint, not a refetch, not in a
-       cache-as-RAM window) that misses in the tags, its line in a victim entry whose line is
-       written (queued or sent)
+       cache-as-RAM window, not a tracking read of the snoop filter) that misses in the tags,
+       its line in a victim entry whose line is written (queued or sent)
      - ``ACT_VB_READ`` (``hr``) with hit read buffer room, else ``WAIT_RSP``: answered from
        the entry's line, without waiting for its write response and without a memory read
        (`Victim buffer`_, Served reads).
@@ -663,6 +663,9 @@ the line stays valid with dirty = 0 and the entry's data), clear for an eviction
 clean-invalidate. The lookup's match gives T3
 the matching entry's bit (``vc_kept``): a read or exclusive read that hits the line goes
 ahead as a read hit (:doc:`maint`, Victim buffer), a prefetch is dropped on the hit; a
+tracking read of the snoop filter waits for the write response (``WAIT_VB``), so that no L1
+holds a line while its clean's writeback is outstanding (a snoop could otherwise bring dirty
+data into the line and an eviction give it a second victim entry); a
 write, an atomic, an exclusive write, a refetch and any other miss of the line still wait for
 the write response (``WAIT_VB``), so no newer copy reaches memory ahead of the older one and
 no memory read of the line passes the writeback; a read that misses in the tags is served
@@ -691,7 +694,10 @@ RAM one cycle later at the earliest, so the first half is offered in *k* + 8 on 
 two cycles after a read hit's (the line is read from the RAM instead of going straight into the
 read output queue); at the top level at most the read-hit target plus two, 12 cycles from the
 AR handshake (``top_wbatch_serve``). A write, an atomic, an exclusive write, a refetch, a
-prefetch (dropped) and a maintenance line step still wait for the write response.
+prefetch (dropped), a maintenance line step and a tracking read of the snoop filter still
+wait for the write response: a tracking read's answer must take a grant and make the L1 a
+holder in the directory (:doc:`snoop`, Decisions at T3), which an answer from the entry
+would not, so it misses after the write response and is fetched.
 
 **Decision (served reads answer only).** A served read installs nothing, whatever its
 read-allocate hint (a read with the hint clear, ReadOnce-like, is served the same way): the
@@ -1021,8 +1027,9 @@ Snoop filter in the tag pipeline
   and the hit way's directory entry: ``ACT_SNOOP`` with its targets and kind; WriteBack or
   WriteClean not from the unique holder, and every Evict, ``ACT_RESP`` (OKAY, write data
   entry freed at D2, nothing written; an Evict hit sets ``sset`` for its directory write); a
-  tracking read hit is a read hit with ``grant`` and ``sset``; a tracking read miss waits for
-  a pending MSHR of its line (never merges) or allocates (``ACT_ALLOC``).
+  tracking read hit is a read hit with ``grant`` and ``sset``; a tracking read miss is never
+  served from a victim entry (it waits, ``WAIT_VB``), waits for a pending MSHR of its line
+  (never merges) or allocates (``ACT_ALLOC``).
 - **T4** (``gib_tag_exec``): ``ACT_SNOOP`` takes an entry and replays ``WAIT_SNP`` on it, or
   ``WAIT_SNP_ANY``; a grant takes an entry (else ``WAIT_SNP_ANY``, the hit is withdrawn
   before its data read); a tracking read's allocation has no MSHR target and installs

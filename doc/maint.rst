@@ -488,7 +488,8 @@ An entry allocated by a clean keeps the line valid in the cache (*kept*). While 
 its write response, T3 lets read hits (and prefetches, which are dropped on a hit) to the line
 go ahead, since the cache and the entry hold the same data; a write, atomic or exclusive
 write to the line waits for the write response (``WAIT_VB``), so a newer copy never reaches
-memory ahead of the older one. A clean line is never a dirty victim, so eviction does not
+memory ahead of the older one, and so does a tracking read of the snoop filter, so that no
+L1 holds the line (and no snoop brings dirty data into it) until then. A clean line is never a dirty victim, so eviction does not
 meet the entry. Entries not kept behave as for evictions.
 
 Several line steps in flight

@@ -160,11 +160,13 @@ Hazards that send a request to the replay queue
 - its line has a pending MSHR and it may not merge (MSHR full of secondaries, the request
   is an atomic, or the MSHR does not install the line and the request is a write);
 - its line is in the victim buffer (until the entry's write response returns), unless the
-  request is a read that hits the line and the entry was written back by a clean, which
+  request is a read (not a tracking read of the snoop filter) that hits the line and the
+  entry was written back by a clean, which
   keeps the line valid and clean with the same data (:doc:`maint`, Victim buffer): the
   read returns the cache's copy, which equals the copy on its way to memory; or a read that
-  misses in the tags, which is answered from the entry's line (:doc:`bank`, Victim buffer,
-  Served reads); writes, atomics and every other miss of the line still wait, so memory
+  misses in the tags (not a tracking read of the snoop filter), which is answered from the
+  entry's line (:doc:`bank`, Victim buffer, Served reads); writes, atomics and every other
+  miss of the line still wait, so memory
   never sees a newer copy of the line before the older one and no memory read of it passes
   the writeback;
 - its line is locked (by an atomic or a maintenance step), or its set is locked by a

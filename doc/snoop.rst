@@ -193,6 +193,16 @@ its hit after the fill, under a grant. A tracking read never merges into a pendi
 replays until the release, then hits). A write that would merge into an MSHR allocated by a
 tracking read merges as usual: the tracking read that follows the fill sees the merged line.
 
+Every answer that leaves a copy of the line in an L1 is a read hit under a grant, with the
+directory updated; a tracking read answered with an error leaves no copy and no holder. So a
+tracking read:
+
+- whose line is in a victim entry, missing in the tags or valid in them because a clean
+  keeps it, is answered neither from the entry (:doc:`bank`, Victim buffer, Served reads)
+  nor from the kept line: it waits for the entry's write response (``WAIT_VB``), then misses
+  and is fetched, or hits, as above. No L1 holds a line while its writeback is outstanding,
+  so no snoop brings dirty data into it before that write response.
+
 Snoop and grant entries
 -----------------------
 
@@ -426,6 +436,10 @@ filter in the tag pipeline). Where this chapter leaves a choice open, the bank d
 - **Tracking read misses.** The MSHR has no target and installs whatever the read-allocate
   hint says; the read replays on it (``WAIT_MSHR``) and is answered by its hit. Its miss and
   its hit are both counted in the bank's performance pulses.
+- **Tracking read and victim buffer.** A tracking read whose line is in a victim entry is
+  never served from the entry (``ACT_VB_READ``) and does not take the read hit exception of
+  a kept entry: it waits for the write response (``WAIT_VB``; a held victim is then drained,
+  :doc:`wbatch`).
 - **Snoop responses.** A ReadClean target that answers IsShared, or CRRESP.Error, stays a
   holder (not unique): an L1 that reports an error is kept, its state being unknown. A
   CleanInvalid target is removed in every case. Only data passed with PassDirty is written

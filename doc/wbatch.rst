@@ -168,20 +168,22 @@ particular a dirty victim of a read miss is written back while DRAM is awake for
 
 - It is compared by every lookup (T3) until its write response returns (:doc:`ordering`,
   Victim buffer is probed until the write response). Holding only delays that response.
-- A read or exclusive read (either read-allocate hint) that misses in the tags and matches
+- A read or exclusive read (either read-allocate hint; not a tracking read of the snoop
+  filter, which must be answered under a grant) that misses in the tags and matches
   it is served from the buffer: answered from the entry's line in the bank's output line RAM,
   with SLVERR on the 128-bit granules that hold a poisoned word, without waiting for the write
   response (:doc:`bank`, Victim buffer, Served reads). It does not wake DRAM, does not drain
   the batch and leaves the victim held. It answers within the read-hit target plus two cycles
   on an idle cache (the line is read from the RAM instead of going straight to the output
   queue).
-- A write, an atomic, an exclusive write, a refetch and a maintenance line step replay until
-  the write response, a prefetch is dropped: a newer copy never reaches memory ahead of the
-  held one, and no memory read of the line passes its writeback. A replay on a queued entry while the batch state is ``HOLD`` (the
-  bank's registered ``vb_probe``) is a Read trigger: the line is wanted for a write, so the
-  batch drains at once, the write response frees the entry, and the replaying request then
-  misses and merges as usual. It waits for the DRAM exit, the writebacks before it and the
-  re-read.
+- A write, an atomic, an exclusive write, a tracking read, a refetch and a maintenance line
+  step replay until the write response, a prefetch is dropped: a newer copy never reaches
+  memory ahead of the held one, and no memory read of the line passes its writeback. A
+  replay on a queued entry while the batch state is ``HOLD`` (the bank's registered
+  ``vb_probe``) is a Read trigger: the line is wanted for a write (or a tracking read), so
+  the batch drains at once, the write response frees the entry, and the replaying request
+  then misses and merges (a tracking read: is fetched) as usual. It waits for the DRAM exit,
+  the writebacks before it and the re-read.
 - **Decision (reads served from the buffer, answer only).** The customer's text asks that held
   victims be probed by lookups and served from the buffer. A held line is already in the bank's
   output line RAM (the victim buffer's lines share it with the hit read and fill response

@@ -1,24 +1,23 @@
 // gib_tag_hazard: T3 of one bank's tag pipeline: hit way, hazard checks and the action.
 //
 // Function: selects the hit way and checks, in this order: an older operation to the same set in
-//   T4, D1 or D2 that writes state, a lock on the set (a refetch in it is pending) or on the line
-//   (an atomic holds it: at_lk_hit; the replay waits for lock at_lk_id), then for an exclusive
-//   write the monitor (not armed: answered OKAY without a write; armed: a write from here on) and
-//   for an atomic its legality and a failed fetch (answered SLVERR), then a match in the victim
-//   buffer (a read missing in the tags is answered from the entry's line: ACT_VB_READ; else replay
-//   until the entry's write response), a hit (an atomic takes a lock entry: ACT_ATOMIC), a pending
-//   MSHR (merge as a secondary target while not filling and with room, else replay until its
-//   release; an atomic never merges), a full-line write miss, else a miss (allocation at T4).
-//   Response and scrub queue room count what T4-D2 hold. A prefetch never
-//   replays: any hazard or hit drops it. A fill and a scrub write the set (blk, sset); a scrub
-//   whose way no longer holds its line, or whose line is locked, is dropped. Parity errors and
-//   refetches invalidate ways at T4 whatever the action, unless the tag read is stale (the op
-//   replays). A maintenance step pass retries on a hazard or lock; a line step then waits for a
-//   pending MSHR or a victim entry of its line; else ACT_MAINT on its covered ways (blk if one
-//   changes). An AtomicCompare's dirty step sets the dirty bit (ACT_AT_DIRTY) if its compare
-//   matched. Cache-as-RAM (car: the line is in an active window): a miss with no pending
-//   MSHR zero-fills (ACT_CAR_FILL) instead of allocating, whatever the read-allocate hint; a
-//   prefetch is dropped; a fetch and lock step always reserves its tag write (it may allocate).
+//   T4, D1 or D2 that writes state, a lock on the set (a pending refetch) or on the line (an
+//   atomic holds it: at_lk_hit; the replay waits for lock at_lk_id), an exclusive write's monitor
+//   (not armed: OKAY, no write), an atomic's legality and failed fetch (SLVERR), a match in the
+//   victim buffer (a read missing in the tags, not a tracking read, is answered from the entry's
+//   line: ACT_VB_READ; else replay until the entry's write response), the snoop filter's checks,
+//   a hit (an atomic takes a lock entry, a tracking read a grant), a pending MSHR (merge while not
+//   filling and with room, else replay until its release; atomics and tracking reads never
+//   merge), a full-line write miss, else a miss (allocation at T4; a tracking read fetches its
+//   line with a targetless MSHR). Response and scrub queue room count what
+//   T4-D2 hold. A prefetch never replays: any hazard or hit drops it. A fill and a scrub write
+//   the set (blk, sset); a scrub whose way no longer holds its line, or whose line is locked, is
+//   dropped. Parity errors and refetches invalidate ways at T4 unless the tag read is stale. A
+//   maintenance step pass retries on a hazard or lock; a line step waits for a pending MSHR or a
+//   victim entry of its line; else ACT_MAINT on its covered ways. An AtomicCompare's dirty step
+//   sets the dirty bit (ACT_AT_DIRTY) if its compare matched. Cache-as-RAM (car: an active
+//   window): a miss with no pending MSHR zero-fills (ACT_CAR_FILL), a prefetch is dropped, a
+//   fetch and lock step always reserves its tag write.
 // Latency: combinational from the T3 register and the same-cycle lookups (MSHR file, victim
 //   buffer, atomics unit); registered into T4 by gib_tag_pipe. Handshakes: none.
 module gib_tag_hazard #(
@@ -122,6 +121,7 @@ module gib_tag_hazard #(
   logic                                              is_exw;
   logic                                              atomic_rd;
   logic                                              vb_serve;
+  logic                                              is_trk;
   logic        [                          HitCntW:0] hr_use;
   logic        [                          HitCntW:0] hw_use;
   int unsigned                                       sc_use;
@@ -186,9 +186,6 @@ module gib_tag_hazard #(
   assign is_atomic = (s3_op.req.op == OP_ATOMIC);
   assign is_exw    = (s3_op.req.op == OP_EXCL_WRITE);
   assign atomic_rd = is_atomic && (s3_op.req.atop[5:4] != ATOP_TYPE_STORE);
-  // A read or exclusive read (whatever its read-allocate hint) that misses in the tags and whose
-  // victim entry holds its whole line; a refetch and a cache-as-RAM window line are not served
-  assign vb_serve  = vc_hit && vc_ready && !hit_any && is_rd && !car && s3_op.src != SRC_REFETCH;
 
   // ---------------------------------------------------------------------------------------
   // Snoop filter: holders H and unique U of the hit way, O = H without the requester. A
@@ -219,6 +216,14 @@ module gib_tag_hazard #(
 
   // Prefetches, fills and other passes carry no coherence kind
   assign coh = (s3_op.src == SRC_NEW || s3_op.src == SRC_REFETCH) ? s3_op.req.coh : COH_NONE;
+
+  // A read or exclusive read (whatever its read-allocate hint) that misses in the tags and whose
+  // victim entry holds its whole line; a refetch, a cache-as-RAM window line and a tracking read
+  // are not served (the answer would take no grant and leave no directory entry: a tracking read
+  // waits for the entry's write response, then misses and is fetched)
+  assign is_trk = coh_is_tracking(coh);
+  assign vb_serve = vc_hit && vc_ready && !hit_any && is_rd && !car && !is_trk &&
+      s3_op.src != SRC_REFETCH;
 
   // A lookup that must snoop first: ReadClean to O (a unique holder may be dirty) or
   // CleanInvalid to O or H; the request takes an entry at T4 and waits for its update pass
@@ -461,11 +466,13 @@ module gib_tag_hazard #(
         end else begin
           d = op_replay(d, WAIT_RSP, '0);
         end
-      end else if (vc_hit && !(vc_kept && hit_any && (is_rd || is_pf) &&
+      end else if (vc_hit && !(vc_kept && hit_any && (is_rd || is_pf) && !is_trk &&
                                s3_op.src != SRC_REFETCH)) begin
         // A line in the victim buffer waits for the entry's write response, except a read hit
         // (or a prefetch, dropped on the hit below) to a line a clean keeps valid: the cache and
         // the entry hold the same data. A refetch invalidates its way and misses, so it waits.
+        // A tracking read waits too: no L1 holds a line while its clean's writeback is out, so
+        // no snoop can make the line dirty again (and evict it) before that write response
         if (is_pf) d.act = ACT_DROP;
         else d = op_replay(d, WAIT_VB, WAIT_IDX_W'(vc_idx));
       end else if (snp_tg_to) begin
