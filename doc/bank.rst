@@ -917,9 +917,11 @@ The bank implements :doc:`lockdown` as follows (the rules themselves are there):
   locked ways, the lockdown set (locked, on, no window line) for a lockdown fill or a fetch
   and lock, or the invalid locked ways on for ``ACT_CAR_FILL``, which becomes
   ``ACT_LOCK_ERR`` when none is free. ``ACT_CAR_FILL`` installs the tag valid and dirty and
-  stages the zero line (write bytes merged) at D2; an atomic's zero-fill replays the atomic
-  (``WAIT_NONE``) without a response. Maintenance passes leave locked or window ways out of
-  their covered ways by operation and ``mt_incl``; a fetch and lock step allocates an MSHR
+  stages the zero line (write bytes merged) at D2; an atomic's or a tracking read's
+  zero-fill replays the request (``WAIT_NONE``) without a response (the tracking read is
+  then answered by its hit under a grant, :doc:`snoop`, Decisions at T3). Maintenance
+  passes leave locked or window ways out of their covered ways by operation and
+  ``mt_incl``; a fetch and lock step allocates an MSHR
   without target (request op ``OP_LOCK_FETCH``, set by T1 for every step pass, with the
   no-prefetch hint so its fill does not train) and reports ``again`` and ``fetch`` to the
   step unit, which waits for that MSHR's release and issues the step once more
@@ -1029,17 +1031,20 @@ Snoop filter in the tag pipeline
   entry freed at D2, nothing written; an Evict hit sets ``sset`` for its directory write); a
   tracking read hit is a read hit with ``grant`` and ``sset``; a tracking read miss is never
   served from a victim entry (it waits, ``WAIT_VB``), waits for a pending MSHR of its line
-  (never merges) or allocates (``ACT_ALLOC``).
+  (never merges), zero-fills in a cache-as-RAM window (``ACT_CAR_FILL``) or allocates
+  (``ACT_ALLOC``).
 - **T4** (``gib_tag_exec``): ``ACT_SNOOP`` takes an entry and replays ``WAIT_SNP`` on it, or
   ``WAIT_SNP_ANY``; a grant takes an entry (else ``WAIT_SNP_ANY``, the hit is withdrawn
   before its data read); a tracking read's allocation has no MSHR target and installs
   whatever its read-allocate hint, and the read replays ``WAIT_MSHR`` on it like an
-  atomic's fetch. Victim selection leaves out the entries' ways and prefers ways with no
-  holder; a miss or full-line write whose victim is held takes an entry for a CleanInvalid
-  to its holders (``SNP_BACKINV``) and replays ``WAIT_SNP``. A maintenance pass whose covered
-  ways include a held or entry-locked way does not act: it back-invalidates the lowest held
-  unlocked one (if an entry is free) and is retried by the step unit; a fetch and lock whose
-  victim is held does the same. An eager clean only takes an unheld, unlocked way.
+  atomic's fetch; a tracking read's zero-fill installs the zero line and replays the read
+  (``WAIT_NONE``) without an answer, like an atomic's. Victim selection leaves out the
+  entries' ways and prefers ways with no holder; a miss or full-line write whose victim is
+  held takes an entry for a CleanInvalid to its holders (``SNP_BACKINV``) and replays
+  ``WAIT_SNP``. A maintenance pass whose covered ways include a held or entry-locked way does
+  not act: it back-invalidates the lowest held unlocked one (if an entry is free) and is
+  retried by the step unit; a fetch and lock whose victim is held does the same. An eager
+  clean only takes an unheld, unlocked way.
 - **Replay queue**: an entry written by a request that took a snoop entry keeps a flag
   (``snooped`` in the pass) so that its later pass is not counted as filtered.
   ``WAIT_SNP`` clears on the entry's ``wake`` pulse (this cycle or the one before) or when

@@ -416,6 +416,14 @@ window accesses always allocate):
      - T4 installs the zero line as above, without a response, and writes the atomic into
        the replay queue (``WAIT_NONE``), keeping its write data buffer entry; it comes back,
        hits the zero line and executes as an atomic hit (:doc:`atomic`).
+   * - tracking read of the snoop filter (ReadShared, ReadClean, ReadNotSharedDirty,
+       ReadUnique, CleanUnique, MakeUnique)
+     - needs hit read buffer room as a read (for ``ERR_LOCK_NOWAY``). T4 installs the zero
+       line as above, without a response, and writes the read into the replay queue
+       (``WAIT_NONE``); it comes back, hits the zero line and is answered as a tracking read
+       hit: data zero (or the bytes written since), under a grant, with the requester made a
+       holder in the directory (:doc:`snoop`, Decisions at T3), so a later write of another
+       agent to the line snoops the L1 first.
    * - prefetch
      - dropped (``ACT_DROP``).
    * - exclusive write not armed
@@ -426,9 +434,11 @@ memory read and no victim is involved. The bank sends no prefetch event for a pa
 ``car`` set (window traffic does not train the prefetcher). In the performance counters a
 zero-fill, and a window access answered ``ERR_LOCK_NOWAY``, count as a miss (each demand
 flit is counted once, as a hit or a miss; an atomic's zero-fill is not counted, its
-execution after the replay counts as a hit); a hit on a window line counts as a hit. A read
-that zero-fills takes the cycles of a read hit: six cycles from ``req_i.valid`` to half 0 on
-``rd_ret_o`` on an otherwise idle bank.
+execution after the replay counts as a hit; a tracking read's zero-fill counts as a miss and
+its hit after the replay as a hit, as for its fetch outside a window); a hit on a window line
+counts as a hit. A read that zero-fills takes the cycles of a read hit: six cycles from
+``req_i.valid`` to half 0 on ``rd_ret_o`` on an otherwise idle bank; a tracking read is
+answered by its hit after the replay, a few cycles later.
 
 Writeback suppression
 ---------------------
@@ -665,7 +675,7 @@ Implementation
      - T3 rows above (zero-fill, prefetch drop, fetch and lock marks ``blk``/``sset``)
    * - ``gib_tag_exec``
      - allowed ways, zero-fill install, no-way error, maintenance way removal, fetch and
-       lock allocation, atomic replay after its zero-fill
+       lock allocation, atomic and tracking read replay after their zero-fill
    * - ``gib_bank_post``
      - zero data for ``ACT_CAR_FILL``, ``SLVERR`` for ``ACT_LOCK_ERR``, error event, window
        lines never refetched

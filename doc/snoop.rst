@@ -201,7 +201,10 @@ tracking read:
   keeps it, is answered neither from the entry (:doc:`bank`, Victim buffer, Served reads)
   nor from the kept line: it waits for the entry's write response (``WAIT_VB``), then misses
   and is fetched, or hits, as above. No L1 holds a line while its writeback is outstanding,
-  so no snoop brings dirty data into it before that write response.
+  so no snoop brings dirty data into it before that write response;
+- that misses in an active cache-as-RAM window zero-fills the line (:doc:`lockdown`,
+  Zero-fill path) without an answer and replays: it is answered by its hit on the zero line
+  under a grant.
 
 Snoop and grant entries
 -----------------------
@@ -432,7 +435,8 @@ filter in the tag pipeline). Where this chapter leaves a choice open, the bank d
 - **Grants.** A tracking read hit takes an entry at T4 or, with none free, replays
   (``WAIT_SNP_ANY``) before its data read; the entry holds its line, set, way and port. A
   RACK frees the granted entry of its line and port; a RACK that matches none (a tracking
-  read answered SLVERR after a timeout) is ignored.
+  read answered with an error: after a snoop timeout, or for a window line without a free
+  locked way) is ignored, since an error answer creates no holder.
 - **Tracking read misses.** The MSHR has no target and installs whatever the read-allocate
   hint says; the read replays on it (``WAIT_MSHR``) and is answered by its hit. Its miss and
   its hit are both counted in the bank's performance pulses.
@@ -440,6 +444,11 @@ filter in the tag pipeline). Where this chapter leaves a choice open, the bank d
   never served from the entry (``ACT_VB_READ``) and does not take the read hit exception of
   a kept entry: it waits for the write response (``WAIT_VB``; a held victim is then drained,
   :doc:`wbatch`).
+- **Tracking read in a cache-as-RAM window.** A miss takes ``ACT_CAR_FILL`` with hit read
+  buffer room as a read; T4 installs the zero line and, as for an atomic's zero-fill,
+  replays the read (``WAIT_NONE``) without an answer; it comes back, hits and is answered
+  under a grant. Without a free locked way it is answered ``SLVERR`` (``ACT_LOCK_ERR``,
+  no grant). The zero-fill counts as a miss and the hit as a hit.
 - **Snoop responses.** A ReadClean target that answers IsShared, or CRRESP.Error, stays a
   holder (not unique): an L1 that reports an error is kept, its state being unknown. A
   CleanInvalid target is removed in every case. Only data passed with PassDirty is written
@@ -474,7 +483,9 @@ filter in the tag pipeline). Where this chapter leaves a choice open, the bank d
   ``SNP_ERR_COUNT`` may count fewer errors than occurred in a burst of them.
 - **Filtered count.** Counted at T4 for a ReadOnce, ReadShared, ReadUnique, CleanUnique or
   WriteUnique lookup that goes ahead without a snoop, hit or miss (a tracking read's fetch
-  is counted at its hit, not at its miss; a timed-out trigger's SLVERR is not counted). A
+  is counted at its hit, not at its miss; a zero-fill that replays its request, an atomic's
+  or a tracking read's, is counted at the request's later pass; a timed-out trigger's SLVERR
+  is not counted). A
   request that took a snoop entry (its own snoop or its victim's back-invalidation) keeps a
   flag in its replay entry and is not counted when it goes ahead after the update pass.
 
@@ -485,8 +496,6 @@ Not done in the bank:
   directory (inclusion is lost for that line until the L1 evicts it).
 - A tracking read whose fill fails is fetched again at its next pass, as long as memory
   keeps failing, instead of being answered with the error.
-- A tracking read to a line of an active cache-as-RAM window is zero-filled and answered
-  without a grant and without a directory change.
 - The line buffer of an entry is read at the update pass's D2, after the entry is freed at
   T4; this relies on no response reaching a newly allocated entry within two cycles (its
   first flit leaves one cycle after allocation).

@@ -626,9 +626,10 @@ module gib_tag_exec #(
   // fetches its line and keeps the atomic in the replay queue until that MSHR is released
   assign at_cancel = s4_op.valid && s4_op.act == ACT_ATOMIC && x.act != ACT_ATOMIC;
   assign at_fetch  = s4_op.valid && x.act == ACT_ALLOC && go && s4_op.req.op == OP_ATOMIC;
-  // An atomic's zero-fill installs its line and replays it: it then executes as a hit
-  logic car_at;
-  assign car_at = is_car && go && s4_op.req.op == OP_ATOMIC;
+  // An atomic's or a tracking read's zero-fill installs its line and replays it: the atomic then
+  // executes as a hit, the tracking read is answered by its hit under a grant
+  logic car_rp;
+  assign car_rp = is_car && go && (s4_op.req.op == OP_ATOMIC || coh_is_tracking(coh4));
 
   // Exclusive monitor, from the final action: an exclusive read that reads the line (hit,
   // merge or allocation) arms its {port, ID}; a performed write or an atomic disarms the line,
@@ -773,8 +774,8 @@ module gib_tag_exec #(
   // lookup that met a directory entry with bad parity
   assign snp_ev_filtered = s4_op.valid && (coh4 == COH_READ_ONCE || coh4 == COH_READ_SHARED ||
       coh4 == COH_READ_UNIQUE || coh4 == COH_CLEAN_UNIQUE || coh4 == COH_WRITE_UNIQUE) &&
-      x.act != ACT_REPLAY && x.act != ACT_DROP && !trk_fetch && !at_fetch && !s4_op.snp_err &&
-      !s4_op.snooped;
+      x.act != ACT_REPLAY && x.act != ACT_DROP && !trk_fetch && !at_fetch && !car_rp &&
+      !s4_op.snp_err && !s4_op.snooped;
   assign snp_ev_backinv = bi_go || m_bi || fl_bi;
   // A request that took a snoop entry is not counted as filtered when it goes ahead later
   assign rqw_snp = sn_go || bi_go;
@@ -946,20 +947,20 @@ module gib_tag_exec #(
 
   // Replay queue: write a replaying op, free the entry of a replayed op that went ahead
   assign rqw_valid     = (s4_op.valid && x.act == ACT_REPLAY && s4_op.src != SRC_MAINT) ||
-      at_fetch || car_at || trk_fetch;
+      at_fetch || car_rp || trk_fetch;
   assign rqw_has_entry = s4_op.has_entry;
   assign rqw_idx = s4_op.rq_idx;
   assign rqw_req = s4_op.req;
   // A refetch whose tag read was stale has not invalidated its way yet: it stays a refetch
   assign rqw_src = (s4_op.src == SRC_REFETCH && !stale) ? SRC_NEW : s4_op.src;
-  assign rqw_wait = (at_fetch || trk_fetch) ? WAIT_MSHR : car_at ? WAIT_NONE : x.wait_kind;
+  assign rqw_wait = (at_fetch || trk_fetch) ? WAIT_MSHR : car_rp ? WAIT_NONE : x.wait_kind;
   assign rqw_wait_idx = (at_fetch || trk_fetch) ? WAIT_IDX_W'(ma_idx) : x.wait_idx;
   // A refetch that replays here comes from the scrub queue and has no entry yet: the entry it
   // gets holds the line lock (a stale refetch that replays again keeps it)
   assign rqw_lock = s4_op.valid && x.act == ACT_REPLAY && s4_op.src == SRC_REFETCH &&
       !s4_op.has_entry;
   assign rqf_valid = s4_op.valid && s4_op.has_entry && x.act != ACT_REPLAY && !at_fetch &&
-      !car_at && !trk_fetch;
+      !car_rp && !trk_fetch;
   assign rqf_idx = s4_op.rq_idx;
 
   // Operation handed to D1
@@ -974,14 +975,14 @@ module gib_tag_exec #(
     d1_op.fr = x.act == ACT_FILL && mf_ntgt != '0;
     d1_op.hr = x.act == ACT_HIT_READ || x.act == ACT_VB_READ || (x.act == ACT_RESP && s4_op.hr);
     d1_op.hr = d1_op.hr || (x.act == ACT_ATOMIC && s4_op.hr);
-    // A zero-fill answers its read or write unless it is an atomic (replayed); its error
-    // answers every request it holds room for
-    d1_op.hr = d1_op.hr || ((x.act == ACT_CAR_FILL) && s4_op.hr && !car_at) ||
+    // A zero-fill answers its read or write unless it is an atomic or a tracking read
+    // (replayed); its error answers every request it holds room for
+    d1_op.hr = d1_op.hr || ((x.act == ACT_CAR_FILL) && s4_op.hr && !car_rp) ||
         ((x.act == ACT_LOCK_ERR) && s4_op.hr);
     // A response-only pass answers what T3 gave it room for (a timed-out read: its read only)
     d1_op.hw = x.act == ACT_HIT_WRITE || x.act == ACT_FULL_WR ||
         (x.act == ACT_RESP && s4_op.hw) || x.act == ACT_ATOMIC ||
-        ((x.act == ACT_CAR_FILL) && s4_op.hw && !car_at) || ((x.act == ACT_LOCK_ERR) && s4_op.hw);
+        ((x.act == ACT_CAR_FILL) && s4_op.hw && !car_rp) || ((x.act == ACT_LOCK_ERR) && s4_op.hw);
     // A pass that replays or is dropped still writes the tags of the ways it invalidates
     // (refetch, parity error): younger tag reads of the set are stale until it leaves D2
     d1_op.sset = s4_op.sset && ((x.act != ACT_REPLAY && x.act != ACT_DROP) || (|inv_ways));

@@ -16,8 +16,8 @@
 //   maintenance step pass retries on a hazard or lock; a line step waits for a pending MSHR or a
 //   victim entry of its line; else ACT_MAINT on its covered ways. An AtomicCompare's dirty step
 //   sets the dirty bit (ACT_AT_DIRTY) if its compare matched. Cache-as-RAM (car: an active
-//   window): a miss with no pending MSHR zero-fills (ACT_CAR_FILL), a prefetch is dropped, a
-//   fetch and lock step always reserves its tag write.
+//   window): a miss with no pending MSHR zero-fills (ACT_CAR_FILL), a tracking read's too, a
+//   prefetch is dropped, a fetch and lock step always reserves its tag write.
 // Latency: combinational from the T3 register and the same-cycle lookups (MSHR file, victim
 //   buffer, atomics unit); registered into T4 by gib_tag_pipe. Handshakes: none.
 module gib_tag_hazard #(
@@ -539,6 +539,8 @@ module gib_tag_hazard #(
         // An atomic never merges: it waits for the pending fill and then hits
         d = op_replay(d, WAIT_MSHR, WAIT_IDX_W'(mc_idx));
       end else begin
+        // A tracking read in a cache-as-RAM window zero-fills here; T4 replays it without an
+        // answer, and it is answered by its hit on the zero line under a grant
         d = decide_miss(d);
       end
       // Parity errors and refetches invalidate ways at T4 whatever the action, unless an older

@@ -485,8 +485,6 @@ and snoop filter chapter, Bank implementation); the first two block the release:
 - A tracking read (ReadShared, ReadUnique, CleanUnique, MakeUnique) whose line fetch gets a
   memory error fetches again, for as long as the memory answers errors, instead of answering
   SLVERR (a hang while the error persists).
-- A tracking read of a line of an active cache-as-RAM window is answered without a grant and
-  without a directory update.
 - A maintenance pass that waits for a back-invalidation retries through T1 (no wait
   condition), and a snoop timeout during maintenance is only logged; a second snoop error
   event of one kind while one is pending in a bank is lost (counted once).
