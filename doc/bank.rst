@@ -1030,9 +1030,10 @@ Snoop filter in the tag pipeline
   WriteClean not from the unique holder, and every Evict, ``ACT_RESP`` (OKAY, write data
   entry freed at D2, nothing written; an Evict hit sets ``sset`` for its directory write); a
   tracking read hit is a read hit with ``grant`` and ``sset``; a tracking read miss is never
-  served from a victim entry (it waits, ``WAIT_VB``), waits for a pending MSHR of its line
-  (never merges), zero-fills in a cache-as-RAM window (``ACT_CAR_FILL``) or allocates
-  (``ACT_ALLOC``).
+  served from a victim entry (it waits, ``WAIT_VB``), is answered ``ACT_RESP`` with the
+  response of the failed fill it waited for (``fill_resp`` of the replayed pass: SLVERR or
+  DECERR on each half, data zero), waits for a pending MSHR of its line (never merges),
+  zero-fills in a cache-as-RAM window (``ACT_CAR_FILL``) or allocates (``ACT_ALLOC``).
 - **T4** (``gib_tag_exec``): ``ACT_SNOOP`` takes an entry and replays ``WAIT_SNP`` on it, or
   ``WAIT_SNP_ANY``; a grant takes an entry (else ``WAIT_SNP_ANY``, the hit is withdrawn
   before its data read); a tracking read's allocation has no MSHR target and installs
@@ -1046,7 +1047,13 @@ Snoop filter in the tag pipeline
   retried by the step unit; a fetch and lock whose victim is held does the same. An eager
   clean only takes an unheld, unlocked way.
 - **Replay queue**: an entry written by a request that took a snoop entry keeps a flag
-  (``snooped`` in the pass) so that its later pass is not counted as filtered.
+  (``snooped`` in the pass) so that its later pass is not counted as filtered. An entry of a
+  tracking read waiting for the fill of its line (``wr_trk``: its fetch, or ``WAIT_MSHR`` on
+  a pending MSHR found at T3) is marked with the fill's response when that fill's T4
+  releases the MSHR with an error (``mshr_fail`` beside ``mshr_release``; for an entry
+  written by a read that found the MSHR pending, the release of this or the previous cycle,
+  as its T3 saw the MSHR valid one cycle before); the mark is kept while the entry replays
+  again and leaves with the entry (``out_fresp``, into ``op_t.fill_resp`` at T1).
   ``WAIT_SNP`` clears on the entry's ``wake`` pulse (this cycle or the one before) or when
   the entry is not in use (an entry allocated in this cycle counts as in use);
   ``WAIT_SNP_ANY`` when an entry is free or freed.
@@ -1071,8 +1078,8 @@ Limitations
   ``rd_ret_o`` and not taken; under long port backpressure a writeback is delayed (fills
   never wait for the victim buffer).
 - Snoop filter: see :doc:`snoop`, Bank implementation, for what the bank does not do (a
-  refetch or tag parity invalidation of a held line, a tracking read whose fill fails, a
-  maintenance pass spinning while it waits for a back-invalidation).
+  refetch or tag parity invalidation of a held line, a maintenance pass spinning while it
+  waits for a back-invalidation).
 - A served read's pin keeps its victim entry from being allocated again after the write
   response until the hit read buffer has read the line; under long port backpressure a miss
   whose dirty victim needs that entry replays meanwhile (``WAIT_VB_ANY``; fills never wait).

@@ -60,7 +60,10 @@ whether it raises the interrupt by default.
    * - Memory read error (``RRESP`` SLVERR or DECERR on any beat of a fill)
      - Every merged target gets the error: reads the fill's code (SLVERR or DECERR) on
        every beat; writes SLVERR on B; an atomic waiting on its own fetch SLVERR on R
-       and B; an exclusive read is not armed
+       and B; a tracking read of the snoop filter waiting for the fill of its line (its
+       own fetch, or a pending fill it found) the fill's code on every beat, with no grant
+       and no directory entry (:doc:`snoop`, Decisions at T3); an exclusive read is not
+       armed
      - Line not installed; the reserved way stays invalid; merged write bytes discarded
      - ``ERR_MEM_READ``; memory read counter
      - status bit, enable 0

@@ -202,6 +202,10 @@ tracking read:
   nor from the kept line: it waits for the entry's write response (``WAIT_VB``), then misses
   and is fetched, or hits, as above. No L1 holds a line while its writeback is outstanding,
   so no snoop brings dirty data into it before that write response;
+- that misses and whose awaited fill (its own fetch, or the pending MSHR it found) answers a
+  memory error is answered at its next pass with that fill's response (SLVERR or DECERR) on
+  every beat, data zero, with no grant and no directory change; the line is not installed
+  (:doc:`errors`, Error table, memory read error), and the read is not fetched again;
 - that misses in an active cache-as-RAM window zero-fills the line (:doc:`lockdown`,
   Zero-fill path) without an answer and replays: it is answered by its hit on the zero line
   under a grant.
@@ -424,8 +428,9 @@ filter in the tag pipeline). Where this chapter leaves a choice open, the bank d
 - **Order of the checks at T3.** After the same-set, refetch and atomic locks and the
   exclusive-write, atomic-legality and victim-buffer checks: the trigger of a timed-out
   snoop is answered; a line held by a snoop or grant entry waits for it (whatever the kind,
-  a prefetch is dropped); then the table of Decisions at T3. A shareable atomic therefore
-  snoops before it takes its atomic line lock.
+  a prefetch is dropped); then the table of Decisions at T3, and for a tracking read miss:
+  the answer of a failed fill, the wait for a pending MSHR, the fetch, the zero-fill. A
+  shareable atomic therefore snoops before it takes its atomic line lock.
 - **WriteBack, WriteClean, Evict.** Performed as a write only from the unique holder (the
   entry of the hit way has unique set and holds only the requester); WriteBack then clears
   the entry, WriteClean keeps it. Otherwise (other holders, no holder, a miss, a pending
@@ -435,11 +440,20 @@ filter in the tag pipeline). Where this chapter leaves a choice open, the bank d
 - **Grants.** A tracking read hit takes an entry at T4 or, with none free, replays
   (``WAIT_SNP_ANY``) before its data read; the entry holds its line, set, way and port. A
   RACK frees the granted entry of its line and port; a RACK that matches none (a tracking
-  read answered with an error: after a snoop timeout, or for a window line without a free
-  locked way) is ignored, since an error answer creates no holder.
+  read answered with an error: after a snoop timeout, after a memory read error of its
+  fill, or for a window line without a free locked way) is ignored, since an error answer
+  creates no holder.
 - **Tracking read misses.** The MSHR has no target and installs whatever the read-allocate
   hint says; the read replays on it (``WAIT_MSHR``) and is answered by its hit. Its miss and
-  its hit are both counted in the bank's performance pulses.
+  its hit are both counted in the bank's performance pulses. A failed fill marks the replay
+  entries of the tracking reads that wait for it (``WAIT_MSHR`` on that MSHR, written by the
+  fetch or by a read that found the MSHR pending) at the fill's T4, where the MSHR is
+  released; an entry written in that cycle or the next is marked too, since its T3 saw the
+  MSHR still valid. The read re-enters with the fill's response (``op_t.fill_resp``) and,
+  if it still misses, is answered at T3 (``ACT_RESP``): that response on each half it
+  returns, data zero, no grant, no directory write; a read that hits meanwhile (the line
+  fetched by another request) is answered as a hit under a grant. The mark is kept while
+  the entry replays for another hazard.
 - **Tracking read and victim buffer.** A tracking read whose line is in a victim entry is
   never served from the entry (``ACT_VB_READ``) and does not take the read hit exception of
   a kept entry: it waits for the write response (``WAIT_VB``; a held victim is then drained,
@@ -483,9 +497,9 @@ filter in the tag pipeline). Where this chapter leaves a choice open, the bank d
   ``SNP_ERR_COUNT`` may count fewer errors than occurred in a burst of them.
 - **Filtered count.** Counted at T4 for a ReadOnce, ReadShared, ReadUnique, CleanUnique or
   WriteUnique lookup that goes ahead without a snoop, hit or miss (a tracking read's fetch
-  is counted at its hit, not at its miss; a zero-fill that replays its request, an atomic's
-  or a tracking read's, is counted at the request's later pass; a timed-out trigger's SLVERR
-  is not counted). A
+  is counted at its hit or at the answer of its failed fill, not at its miss; a zero-fill
+  that replays its request, an atomic's or a tracking read's, is counted at the request's
+  later pass; a timed-out trigger's SLVERR is not counted). A
   request that took a snoop entry (its own snoop or its victim's back-invalidation) keeps a
   flag in its replay entry and is not counted when it goes ahead after the update pass.
 
@@ -494,8 +508,6 @@ Not done in the bank:
 - A refetch (clean line with an uncorrectable word) or a tag parity error invalidates its
   way without a back-invalidation: the L1 copies of that line are no longer in the
   directory (inclusion is lost for that line until the L1 evicts it).
-- A tracking read whose fill fails is fetched again at its next pass, as long as memory
-  keeps failing, instead of being answered with the error.
 - The line buffer of an entry is read at the update pass's D2, after the entry is freed at
   T4; this relies on no response reaching a newly allocated entry within two cycles (its
   first flit leaves one cycle after allocation).

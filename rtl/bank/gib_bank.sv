@@ -198,6 +198,11 @@ module gib_bank #(
   wait_e                                                      rqw_wait;
   logic                                                       rqw_snp;
   logic                                                       rq_snp;
+  axi_resp_e                                                  rq_fresp;
+  logic                                                       rqw_trk;
+  logic                                                       rqw_trk_new;
+  logic                                                       rq_mshr_fail;
+  axi_resp_e                                                  rq_mshr_fail_resp;
   logic       [              WAIT_IDX_W-1:0]                  rqw_wait_idx;
   logic                                                       rqw_lock;
   logic       [             LINE_ADDR_W-1:0]                  rql_line;
@@ -448,6 +453,11 @@ module gib_bank #(
   assign rsp_avail = (hr_count < HitCntW'(HitDepth)) && (hw_count < HitCntW'(HitDepth)) &&
       (sc_count < ScCntW'(ScDepth));
 
+  // A fill at T4 that answered a memory error (the MSHR it releases failed): the tracking reads
+  // waiting for it are answered with its response, SLVERR unless DECERR
+  assign rq_mshr_fail = mf_en && d1_op.fill_resp != RESP_OKAY;
+  assign rq_mshr_fail_resp = (d1_op.fill_resp == RESP_DECERR) ? RESP_DECERR : RESP_SLVERR;
+
   gib_replay_queue #(
       .CFG(CFG)
   ) u_replay_q (
@@ -462,6 +472,8 @@ module gib_bank #(
       .wr_wait_idx   (rqw_wait_idx),
       .wr_lock       (rqw_lock),
       .wr_snp        (rqw_snp),
+      .wr_trk        (rqw_trk),
+      .wr_trk_new    (rqw_trk_new),
       .free_valid    (rqf_valid),
       .free_idx      (rqf_idx),
       .cam_line      (rqc_line),
@@ -479,7 +491,10 @@ module gib_bank #(
       .out_req       (rq_req),
       .out_src       (rq_src),
       .out_snp       (rq_snp),
+      .out_fresp     (rq_fresp),
       .mshr_release  (mshr_release),
+      .mshr_fail     (rq_mshr_fail),
+      .mshr_fail_resp(rq_mshr_fail_resp),
       .mshr_valid    (mshr_valid),
       .mshr_avail    (mc_free_count != '0),
       .mshr_soon     (fq_pop),
@@ -543,6 +558,7 @@ module gib_bank #(
       .rq_req           (rq_req),
       .rq_src           (rq_src),
       .rq_snp           (rq_snp),
+      .rq_fresp         (rq_fresp),
       .rq_pop           (rq_pop),
       .rq_free_count    (rq_free_count),
       .sc_valid         (sc_valid),
@@ -560,6 +576,8 @@ module gib_bank #(
       .rqw_snp          (rqw_snp),
       .rqw_wait_idx     (rqw_wait_idx),
       .rqw_lock         (rqw_lock),
+      .rqw_trk          (rqw_trk),
+      .rqw_trk_new      (rqw_trk_new),
       .rqf_valid        (rqf_valid),
       .rqf_idx          (rqf_idx),
       .rqc_line         (rqc_line),

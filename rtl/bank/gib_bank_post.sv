@@ -284,7 +284,10 @@ module gib_bank_post #(
       if (excl2 && rd_resp[g] == RESP_OKAY) hr_resp[g] = RESP_EXOKAY;
     end
     if (d2.act == ACT_RESP || d2.act == ACT_LOCK_ERR) begin
-      for (int unsigned g = 0; g < 4; g++) hr_resp[g] = RESP_SLVERR;
+      // A tracking read whose awaited fill failed carries that fill's response (gib_tag_hazard)
+      for (int unsigned g = 0; g < 4; g++) begin
+        hr_resp[g] = (d2.act == ACT_RESP && d2.fill_resp != RESP_OKAY) ? d2.fill_resp : RESP_SLVERR;
+      end
       hr_data = '0;
     end
     // A zero-filled line reads as zero

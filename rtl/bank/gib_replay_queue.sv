@@ -11,10 +11,11 @@
 //   room; predecessor freed; line lock released, now or one cycle before, or not held; bw_open;
 //   WAIT_LOCK: an atomic's line lock). A fill entering T1 (mshr_soon) releases its MSHR
 //   at its T4, three cycles later: it wakes the requests waiting for any MSHR at once, so that
-//   they reach T4 just after the release. Ready entries re-enter T1 oldest first (age matrix: the
-//   order in which entries were written as new entries; an atomic at the head is offered only
-//   while T1 admits one, atomic_ok); an issued entry stays allocated (in flight) until T4 frees
-//   or re-waits it, and keeps its age.
+//   they reach T4 just after the release. A failed fill marks the tracking reads waiting for it:
+//   they re-enter with its response (out_fresp). Ready entries re-enter T1 oldest first (age
+//   matrix: the order in which entries were written as new entries; an atomic at the head is
+//   offered only while T1 admits one, atomic_ok); an issued entry stays allocated (in flight)
+//   until T4 frees or re-waits it, and keeps its age.
 // Latency: an entry written at T4 is ready at the earliest in the next cycle.
 // Handshakes: out_valid/out_ready (out_ready = T1 took the entry). The tag pipeline admits a
 //   new request only while free_count covers every request in flight without an entry.
@@ -36,6 +37,9 @@ module gib_replay_queue #(
     // A new entry of a refetch: it locks its line
     input  logic                                               wr_lock,
     input  logic                                               wr_snp,          // caused a snoop
+    // A tracking read waiting for the fill of an MSHR of its line; that MSHR allocated now
+    input  logic                                               wr_trk,
+    input  logic                                               wr_trk_new,
     // Free from T4: a replayed request went ahead
     input  logic                                               free_valid,
     input  logic                [  gib_bank_pkg::RQ_IDX_W-1:0] free_idx,
@@ -59,8 +63,13 @@ module gib_replay_queue #(
     output gib_pkg::line_req_t                                 out_req,
     output gib_bank_pkg::src_e                                 out_src,
     output logic                                               out_snp,
+    // A tracking read whose awaited fill failed: that fill's response (else OKAY)
+    output gib_pkg::axi_resp_e                                 out_fresp,
     // Wake-up conditions
     input  logic                [      gib_pkg::MAX_MSHRS-1:0] mshr_release,
+    // The release of this cycle is a fill that answered a memory error, with its response
+    input  logic                                               mshr_fail,
+    input  gib_pkg::axi_resp_e                                 mshr_fail_resp,
     input  logic                [      gib_pkg::MAX_MSHRS-1:0] mshr_valid,
     input  logic                                               mshr_avail,
     input  logic                                               mshr_soon,
@@ -109,6 +118,14 @@ module gib_replay_queue #(
   gib_pkg::line_req_t [Depth-1:0] req_q;
   src_e [Depth-1:0] src_q;
   logic [Depth-1:0] snp_q;  // the request caused a snoop (kept while it holds the entry)
+  logic [Depth-1:0] trk_q;  // a tracking read waiting for the fill of an MSHR of its line
+  logic [Depth-1:0] ferr_q;  // that fill failed: the request is answered with fresp_q
+  gib_pkg::axi_resp_e [Depth-1:0] fresp_q;
+  logic mshr_fail_q;
+  gib_pkg::axi_resp_e mshr_fail_resp_q;
+  logic [Depth-1:0] ent_fail;  // a waiting tracking read's fill fails in this cycle
+  logic wr_fail_now;
+  logic wr_fail_prev;
 
   logic [Depth-1:0][gib_pkg::LINE_ADDR_W-1:0] entry_line;
   logic [gib_pkg::MAX_MSHRS-1:0] mshr_release_q;
@@ -140,15 +157,21 @@ module gib_replay_queue #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       mshr_release_q <= '0;
+      mshr_fail_q    <= 1'b0;
       vb_free_q      <= '0;
       lock_release_q <= '0;
       snp_wake_q     <= '0;
     end else begin
       snp_wake_q     <= snp_wake;
       mshr_release_q <= mshr_release;
+      mshr_fail_q    <= mshr_fail;
       vb_free_q      <= vb_free;
       lock_release_q <= lock_release;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mshr_fail) mshr_fail_resp_q <= mshr_fail_resp;
   end
 
   // A wait condition that has cleared (evaluated for stored entries and for a new write)
@@ -257,11 +280,54 @@ module gib_replay_queue #(
     new_entry           = '0;
     new_entry[IdxW-1:0] = alloc_idx;
   end
-  assign free_e = free_idx[IdxW-1:0];
+  assign free_e    = free_idx[IdxW-1:0];
+
+  // The response a marked tracking read is answered with (OKAY: not marked)
+  assign out_fresp = ferr_q[issue_idx] ? fresp_q[issue_idx] : gib_pkg::RESP_OKAY;
 
   always_comb begin
     entry_freed = '0;
     if (free_valid) entry_freed[free_e] = 1'b1;
+  end
+
+  // A failed fill marks the tracking reads waiting for it, which are then answered with its
+  // response instead of fetching again. A waiting entry sees the release pulse; an entry written
+  // now sees the pulse of this cycle or the one before, since its T3 saw the MSHR valid one
+  // cycle before this write (an MSHR allocated now has not been filled). An entry keeps its mark
+  // while it replays for other hazards.
+  always_comb begin
+    for (int unsigned e = 0; e < Depth; e++) begin
+      ent_fail[e] = (st_q[e] == ST_WAIT) && trk_q[e] && (wait_q[e] == WAIT_MSHR) && mshr_fail &&
+          mshr_release[widx_q[e][gib_pkg::MSHR_IDX_W-1:0]];
+    end
+  end
+
+  assign wr_fail_now = wr_trk && !wr_trk_new && (wr_wait == WAIT_MSHR) && mshr_fail &&
+      mshr_release[wr_wait_idx[gib_pkg::MSHR_IDX_W-1:0]];
+  assign wr_fail_prev = wr_trk && !wr_trk_new && (wr_wait == WAIT_MSHR) && mshr_fail_q &&
+      mshr_release_q[wr_wait_idx[gib_pkg::MSHR_IDX_W-1:0]];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ferr_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < Depth; e++) begin
+        if (ent_fail[e]) ferr_q[e] <= 1'b1;
+        if (entry_freed[e]) ferr_q[e] <= 1'b0;
+      end
+      if (wr_valid) begin
+        ferr_q[new_idx] <= (wr_has_entry && ferr_q[new_idx]) || wr_fail_now || wr_fail_prev;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned e = 0; e < Depth; e++) begin
+      if (ent_fail[e]) fresp_q[e] <= mshr_fail_resp;
+    end
+    if (wr_valid && (wr_fail_now || wr_fail_prev)) begin
+      fresp_q[new_idx] <= wr_fail_now ? mshr_fail_resp : mshr_fail_resp_q;
+    end
   end
 
   // Entry state
@@ -322,6 +388,7 @@ module gib_replay_queue #(
       // request (gib_tag_exec, rqw_src), so it no longer takes a hit way nor locks the set
       src_q[new_idx]  <= wr_src;
       snp_q[new_idx]  <= wr_snp || (wr_has_entry && snp_q[new_idx]);
+      trk_q[new_idx]  <= wr_trk;
       if (!wr_has_entry) begin
         req_q[new_idx] <= wr_req;
       end

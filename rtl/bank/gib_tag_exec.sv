@@ -96,6 +96,8 @@ module gib_tag_exec #(
     output gib_bank_pkg::wait_e rqw_wait,
     output logic [gib_bank_pkg::WAIT_IDX_W-1:0] rqw_wait_idx,
     output logic rqw_lock,  // the new entry is a refetch's: it locks its line
+    output logic rqw_trk,  // a tracking read waiting for the fill of an MSHR of its line
+    output logic rqw_trk_new,  // that MSHR is allocated in this cycle (its own fetch)
     output logic rqf_valid,
     output logic [gib_bank_pkg::RQ_IDX_W-1:0] rqf_idx,
     // Tag write
@@ -962,6 +964,13 @@ module gib_tag_exec #(
   assign rqf_valid = s4_op.valid && s4_op.has_entry && x.act != ACT_REPLAY && !at_fetch &&
       !car_rp && !trk_fetch;
   assign rqf_idx = s4_op.rq_idx;
+
+  // A tracking read waits for the fill of its line (its own fetch, or a pending MSHR it found at
+  // T3): if that fill fails, the replay queue marks the entry to be answered with the error
+  logic mshr_wait4;
+  assign mshr_wait4  = s4_op.valid && x.act == ACT_REPLAY && x.wait_kind == WAIT_MSHR;
+  assign rqw_trk     = trk_fetch || (mshr_wait4 && coh_is_tracking(coh4));
+  assign rqw_trk_new = trk_fetch;
 
   // Operation handed to D1
   always_comb begin

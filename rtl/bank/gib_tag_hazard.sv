@@ -8,8 +8,8 @@
 //   line: ACT_VB_READ; else replay until the entry's write response), the snoop filter's checks,
 //   a hit (an atomic takes a lock entry, a tracking read a grant), a pending MSHR (merge while not
 //   filling and with room, else replay until its release; atomics and tracking reads never
-//   merge), a full-line write miss, else a miss (allocation at T4; a tracking read fetches its
-//   line with a targetless MSHR). Response and scrub queue room count what
+//   merge), a full-line write miss, else a miss (allocation at T4; a tracking read whose awaited
+//   fill failed is answered with the fill's response). Response and scrub queue room count what
 //   T4-D2 hold. A prefetch never replays: any hazard or hit drops it. A fill and a scrub write
 //   the set (blk, sset); a scrub whose way no longer holds its line, or whose line is locked, is
 //   dropped. Parity errors and refetches invalidate ways at T4 unless the tag read is stale. A
@@ -121,6 +121,7 @@ module gib_tag_hazard #(
   logic                                              is_exw;
   logic                                              atomic_rd;
   logic                                              vb_serve;
+  logic                                              trk_fail;
   logic                                              is_trk;
   logic        [                          HitCntW:0] hr_use;
   logic        [                          HitCntW:0] hw_use;
@@ -224,6 +225,10 @@ module gib_tag_hazard #(
   assign is_trk = coh_is_tracking(coh);
   assign vb_serve = vc_hit && vc_ready && !hit_any && is_rd && !car && !is_trk &&
       s3_op.src != SRC_REFETCH;
+
+  // A replayed tracking read whose wait for the fill of its line (its own fetch, or a pending
+  // MSHR it found) ended in a memory error carries that fill's response (gib_replay_queue)
+  assign trk_fail = is_trk && s3_op.has_entry && s3_op.fill_resp != RESP_OKAY;
 
   // A lookup that must snoop first: ReadClean to O (a unique holder may be dirty) or
   // CleanInvalid to O or H; the request takes an entry at T4 and waits for its update pass
@@ -478,10 +483,11 @@ module gib_tag_hazard #(
       end else if (snp_tg_to) begin
         // The trigger of a snoop that timed out: SLVERR (read data zero, nothing written)
         if ((is_rd || coh_is_tracking(coh)) ? hr_ok : (hw_ok && (hr_ok || !atomic_rd))) begin
-          d.act     = ACT_RESP;
-          d.hr      = !is_wr && !(is_atomic && !atomic_rd);
-          d.hw      = is_wr || is_atomic;
-          d.snp_err = 1'b1;
+          d.act       = ACT_RESP;
+          d.hr        = !is_wr && !(is_atomic && !atomic_rd);
+          d.hw        = is_wr || is_atomic;
+          d.snp_err   = 1'b1;
+          d.fill_resp = RESP_OKAY;
         end else begin
           d = op_replay(d, WAIT_RSP, '0);
         end
@@ -527,11 +533,21 @@ module gib_tag_hazard #(
         d = decide_atomic(d);
       end else if (hit_any) begin
         d = decide_hit(d);
+      end else if (trk_fail) begin
+        // A tracking read miss whose awaited fill failed: the fill's response on every response
+        // of its read return (data zero), no grant, no directory entry, nothing installed
+        if (hr_ok) begin
+          d.act = ACT_RESP;
+          d.hr  = 1'b1;
+        end else begin
+          d = op_replay(d, WAIT_RSP, '0);
+        end
       end else if (coh_is_tracking(coh) && mc_hit) begin
         // A tracking read never merges: it waits for the pending fill and then hits
         d = op_replay(d, WAIT_MSHR, WAIT_IDX_W'(mc_idx));
       end else if (coh_is_tracking(coh) && !car) begin
         // Fetched by a targetless MSHR (as an atomic's line); answered by its hit after the fill
+        // under a grant, or with the fill's error if the fill fails
         d.act  = ACT_ALLOC;
         d.blk  = 1'b1;
         d.sset = 1'b1;

@@ -50,6 +50,7 @@ module gib_tag_select #(
     input  gib_pkg::line_req_t                                 rq_req,
     input  gib_bank_pkg::src_e                                 rq_src,
     input  logic                                               rq_snp,
+    input  gib_pkg::axi_resp_e                                 rq_fresp,
     output logic                                               rq_pop,
     input  logic                 [   gib_bank_pkg::RQ_IDX_W:0] rq_free_count,
     // Scrub register
@@ -175,6 +176,8 @@ module gib_tag_select #(
         t1.has_entry = 1'b1;
         t1.rq_idx    = rq_idx;
         t1.snooped   = rq_snp;
+        // A tracking read whose awaited fill failed carries that fill's response
+        t1.fill_resp = rq_fresp;
       end else if (sc_valid && (at_ok || sc_kind == SCRUB_REWRITE || sc_req.op != OP_ATOMIC)) begin
         // A refetch's replay entry was counted in need while it waited
         sc_pop    = 1'b1;

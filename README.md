@@ -482,9 +482,6 @@ and snoop filter chapter, Bank implementation); the first two block the release:
   word in a clean line) or a tag parity error is not back-invalidated: the directory loses
   the L1's copy, so a later write from another agent does not invalidate it (a stale L1 copy,
   a coherence failure).
-- A tracking read (ReadShared, ReadUnique, CleanUnique, MakeUnique) whose line fetch gets a
-  memory error fetches again, for as long as the memory answers errors, instead of answering
-  SLVERR (a hang while the error persists).
 - A maintenance pass that waits for a back-invalidation retries through T1 (no wait
   condition), and a snoop timeout during maintenance is only logged; a second snoop error
   event of one kind while one is pending in a bank is lost (counted once).
