@@ -24,9 +24,13 @@
 //   passed on CD with PassDirty = 1; IsShared is the state kept, WasUnique the state before.
 //   Error injection: inj_cr_error_n responses with CRRESP.Error, inj_poison_n data responses
 //   with CDPOISON on word inj_poison_word, inj_hold_n snoops not answered until
-//   release_held(). Checks: RRESP[3:2] of every read per the chapter's tables, RLAST, one R
-//   beat for CleanUnique and MakeUnique, OKAY on WriteBack and Evict. Observers (gib_ace_l1_obs)
-//   see every store, load, port transaction and snoop.
+//   release_held(). Knobs of a load's read: rs_arsnoop (ARSNOOP of its ReadShared: ReadShared,
+//   ReadClean or ReadNotSharedDirty, all read as ReadShared by the cache), rd_err_ok (a
+//   ReadShared or ReadUnique answered with an error completes its operation with resp set and
+//   nothing installed, for a test that checks the error itself). Checks: RRESP[3:2] of every
+//   read per the chapter's tables, RLAST, one R beat for CleanUnique and MakeUnique, OKAY on
+//   fills (unless rd_err_ok), WriteBack and Evict. Observers (gib_ace_l1_obs) see every store,
+//   load, port transaction and snoop.
 // Timing: step() once per rising clk edge samples the handshakes of the cycle that ended,
 //   applies fills, B responses and snoops, runs the core, then drives the next cycle.
 class gib_ace_l1;
@@ -75,6 +79,9 @@ class gib_ace_l1;
   int unsigned inj_poison_n;
   int unsigned inj_poison_word;
   int unsigned inj_hold_n;
+  // Read knobs
+  logic [3:0] rs_arsnoop;
+  bit rd_err_ok;
   // Cache
   l1_state_e st[SETS][WAYS];
   longint tag[SETS][WAYS];  // line address
@@ -139,6 +146,8 @@ class gib_ace_l1;
     inj_poison_n     = 0;
     inj_poison_word  = 0;
     inj_hold_n       = 0;
+    rs_arsnoop       = gib_pkg::ARSNOOP_READ_SHARED;
+    rd_err_ok        = 1'b0;
     cyc              = 0;
     last_read        = null;
     n_ac             = 0;
@@ -734,7 +743,9 @@ class gib_ace_l1;
       gib_ace_l1_op::TX_READ_SHARED, gib_ace_l1_op::TX_READ_UNIQUE: begin
         reserved[s][w] = 1'b0;
         if (r != 0) begin
-          gib_dv_log::error(name, $sformatf("%s answered RRESP %0d", t.sprint(), r));
+          if (!rd_err_ok)
+            gib_dv_log::error(name, $sformatf("%s answered RRESP %0d", t.sprint(), r));
+          o.resp = r;
           finish_op(o);
           return;
         end
@@ -1087,7 +1098,7 @@ class gib_ace_l1;
       vif.arbar    <= 2'b00;
       vif.ardomain <= (ar_cur.tx == gib_ace_l1_op::TX_READ_NOSNOOP) ? DOM_NONSHARE : DOM_INNER;
       case (ar_cur.tx)
-        gib_ace_l1_op::TX_READ_SHARED:  vif.arsnoop <= gib_pkg::ARSNOOP_READ_SHARED;
+        gib_ace_l1_op::TX_READ_SHARED:  vif.arsnoop <= rs_arsnoop;
         gib_ace_l1_op::TX_READ_UNIQUE:  vif.arsnoop <= gib_pkg::ARSNOOP_READ_UNIQUE;
         gib_ace_l1_op::TX_CLEAN_UNIQUE: vif.arsnoop <= gib_pkg::ARSNOOP_CLEAN_UNIQUE;
         gib_ace_l1_op::TX_MAKE_UNIQUE:  vif.arsnoop <= gib_pkg::ARSNOOP_MAKE_UNIQUE;
