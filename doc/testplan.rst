@@ -888,8 +888,10 @@ Top-level tests of the Snoop filter and coherent ports chapter (:doc:`snoop`;
 ``top_<name>`` in the main one with seed 1, ``top_<name>_client`` in the smallest with seed
 2). Every coherent port is driven by its L1 model (``gib_ace_l1``: a small write-back cache
 with the ACE states, a write-back buffer that answers snoops of lines being evicted, knobs for
-snoop answer delays, RACK delays and silent evictions, and injection of ``CRRESP.Error``,
-``CDPOISON`` and held snoop answers); the first non-coherent port plays DMA. Expected values
+snoop answer delays, RACK delays, silent evictions, the ``ARSNOOP`` of a load's ReadShared
+and acceptance of an error answer to a fill, and injection of ``CRRESP.Error``, ``CDPOISON``
+and held snoop answers); the first non-coherent port plays DMA. The three tracking read tests
+at the end of the table are registered in ``dv/tests/mk/dvtop_track.mk``. Expected values
 come from the chapter, the coherence checker's golden image (every L1 load and every read of
 another port) and the tests' own line images: each directed case writes known bytes into the
 L1 or through DMA and compares the read-back bytewise. The snoop counters are checked
@@ -972,6 +974,29 @@ eviction pressure (``top_snoop_backinv``) are the L1 model's tests
        back as stored
      - ``snoop_backinv``
      - passes in both
+   * - ``top_track_vb``
+     - A dirty line in the victim buffer, its writeback's B held 3,000 cycles by the memory
+       model: ReadUnique, store at byte 40 and WriteBack of L1 0, then a DMA read returns the
+       stored bytes; ReadShared, then a DMA write sends L1 0 one CleanInvalid and the L1
+       reloads the new bytes; after a clean-invalidate by range, ReadNotSharedDirty, then a
+       ReadUnique of L1 1 (main) or a DMA write (smallest) sends L1 0 one CleanInvalid; the
+       coherence checker's inclusion and unique checks every cycle
+     - premise: the memory model's write latency holds the B
+     - fails in both
+   * - ``top_track_err``
+     - Every memory read of a line answers SLVERR: ReadShared of L1 0 answered within 2,000
+       cycles, SLVERR on every R beat, exactly one memory read (the read is its fetch's one
+       target); a later DMA read misses (a new memory read, SLVERR); a later DMA write sends
+       no snoop (SLVERR on B)
+     - premise: memory error range, the model's persistent error
+     - fails in both
+   * - ``top_track_car``
+     - ``LOCK_WAYS`` = 1, window 0 at 0x50000000 (4 KiB) active: ReadShared of L1 0 of the
+       window's first line reads zero with no memory read; a DMA write of 8 bytes sends L1 0
+       one CleanInvalid before its B, the L1 is Invalid and reloads the written bytes; the
+       directory marks the L1's copy every cycle
+     - premise: the lockdown model (``gib_ref_lock``)
+     - fails in both
 
 Cover points (``gib_tb_snoop_cov`` bound to ``gib_l2c_top``, from the top-level ACE ports
 alone; ``gib_tb_snoop_bank_cov`` bound to every ``gib_bank``, from its snoop event port;
