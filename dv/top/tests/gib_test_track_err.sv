@@ -18,13 +18,18 @@
 //   - no directory entry: a later 8-byte DMA write of the line (answered SLVERR, its fetch
 //     failing) sends no snoop to the L1, and the coherence checker finds no line held by an L1
 //     that the directory does not mark.
-//   Printed: the answer latency, the responses, the memory read counts.
+//   Printed: the answer latency, the responses, the memory read counts. Diagnosis only:
+//   +diag_release=1 lets memory answer the line OKAY after a timeout until the read is done,
+//   so that the checks after it run (and show how they fail) on a design that re-fetches.
 // Latency, handshakes: one operation at a time.
 class gib_test_track_err extends gib_test_track_base;
   localparam int unsigned TRK_LIMIT = 2000;
 
+  bit diag_release;  // diagnosis (+diag_release=1): on a timeout, let the read complete
+
   function new(gib_tb_env env_i);
     super.new(env_i, "track_err");
+    if (!$value$plusargs("diag_release=%d", diag_release)) diag_release = 1'b0;
   endfunction
 
   virtual task run();
@@ -63,6 +68,21 @@ class gib_test_track_err extends gib_test_track_base;
                      ));
     check(ok, $sformatf(
           "%s: no answer within %0d cycles (%0d memory reads of the line)", what, TRK_LIMIT, n_rd));
+    if (!ok && diag_release) begin
+      // Diagnosis only: memory answers the line OKAY until the read is done, then fails again
+      env.mem.err_lo.pop_back();
+      env.mem.err_hi.pop_back();
+      env.mem.err_resp.pop_back();
+      env.mem.err_on_wr.pop_back();
+      env.mem.err_on_rd.pop_back();
+      for (int unsigned i = 0; i < 20000 && !o.done; i++) env.cycles(1);
+      env.mem.add_error_range(e, e + 63, 2, 1'b0);
+      ok   = o.done;
+      n_rd = mem_reads(e) - r0;
+      gib_dv_log::info(
+          name, $sformatf(
+          "diagnosis: memory errors released: done %0d, %0d memory reads of the line", ok, n_rd));
+    end
     if (!ok) return;
     // Every R beat of the ReadShared answers SLVERR
     rt = env.l1[0].last_read;
