@@ -309,6 +309,7 @@ module gib_port_ar #(
     cand_flit.axi_id      = head.id;
     cand_flit.byte_first  = flit_first;
     cand_flit.byte_last   = flit_last;
+    cand_flit.first_half  = start_off[LINE_OFF_W-1];
     cand_flit.size        = head.geom.size;
     cand_flit.pc          = head.pc;
     cand_flit.partition   = head.partition;
