@@ -100,14 +100,15 @@ module gib_pwr_ctrl #(
     for (genvar p = 0; p < NP; p++) begin : g_port
       assign wake_of_port[p] = port_pwr[p].wake[b];
     end
-    assign bank_idle[b]       = bank_pwr[b].idle;
-    assign bank_clean[b]      = bank_pwr[b].clean;
-    assign bank_init[b]       = bank_pwr[b].init_busy;
-    assign bank_flit[b]       = bank_req[b].valid;
-    assign bank_maint_req[b]  = maint[b].req_valid;
-    assign bank_pf_event[b]   = pf_event[b].valid;
+    assign bank_idle[b] = bank_pwr[b].idle;
+    assign bank_clean[b] = bank_pwr[b].clean;
+    assign bank_init[b] = bank_pwr[b].init_busy;
+    assign bank_flit[b] = bank_req[b].valid;
+    assign bank_maint_req[b] = maint[b].req_valid;
+    assign bank_pf_event[b] = pf_event[b].valid;
     assign bank_wake_early[b] = |wake_of_port;
-    assign bank_xarm[b]       = |(excl_arm_v & ~(NB'(1'b1) << b));
+    assign bank_xarm[b] = |(excl_arm_v & ~(NB'(1'b1) << b));
+
     // Every way the bank can start work from idle: a flit, a maintenance request, an eager
     // pass that T1 may take in this cycle, or another bank's exclusive arm that its monitor
     // takes (fills, write responses and snoop answers reach only a bank that is not idle)
