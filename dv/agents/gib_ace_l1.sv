@@ -6,6 +6,9 @@
 //     load(addr, n, data)           hit, or ReadShared of the whole line (INCR, aligned)
 //     store(addr, n, data)          hit Unique; SharedClean -> CleanUnique; miss -> ReadUnique
 //     load_line(la, v), store_line(la, v)  whole line; a store miss uses MakeUnique
+//     load_unique(addr, n, data)    a load that takes the line unique without storing (a
+//                                   core's prefetch for store): hit Unique; SharedClean ->
+//                                   CleanUnique; miss -> ReadUnique; the line stays UniqueClean
 //     read_once / read_nosnoop(addr, n, data, resp)    non-cached, within a line (the L1
 //                                   first writes back or evicts its own copy)
 //     write_unique / write_nosnoop(addr, n, data, bresp)
@@ -216,6 +219,13 @@ class gib_ace_l1;
   task load(longint a, int unsigned n, output logic [63:0] d);
     gib_ace_l1_op o;
     o = queue_op(gib_ace_l1_op::OP_LOAD, a, n, '0);
+    wait_op(o);
+    d = o.data[63:0];
+  endtask
+
+  task load_unique(longint a, int unsigned n, output logic [63:0] d);
+    gib_ace_l1_op o;
+    o = queue_op(gib_ace_l1_op::OP_LOAD_UNIQUE, a, n, '0);
     wait_op(o);
     d = o.data[63:0];
   endtask
@@ -611,10 +621,11 @@ class gib_ace_l1;
         cur_tx         = t;
         issue_read(t);
       end
-      gib_ace_l1_op::OP_STORE, gib_ace_l1_op::OP_STORE_LINE: begin
+      gib_ace_l1_op::OP_STORE, gib_ace_l1_op::OP_STORE_LINE, gib_ace_l1_op::OP_LOAD_UNIQUE: begin
         if (hit && (st[s][w] == L1_UC || st[s][w] == L1_UD)) begin
           n_hits++;
-          do_store(o, s, w);
+          if (o.op == gib_ace_l1_op::OP_LOAD_UNIQUE) do_load(o, s, w);
+          else do_store(o, s, w);
           return;
         end
         if (hit) begin
@@ -755,7 +766,8 @@ class gib_ace_l1;
           do_load(o, s, w);
         end else begin
           st[s][w] = L1_UC;
-          if (o.op == gib_ace_l1_op::OP_LOAD || o.op == gib_ace_l1_op::OP_LOAD_LINE)
+          if (o.op == gib_ace_l1_op::OP_LOAD || o.op == gib_ace_l1_op::OP_LOAD_LINE ||
+              o.op == gib_ace_l1_op::OP_LOAD_UNIQUE)
             do_load(o, s, w);
           else do_store(o, s, w);
         end
@@ -782,7 +794,8 @@ class gib_ace_l1;
         // store starts again as a miss (ReadUnique)
         if (st[s][w] != L1_I && tag[s][w] == t.line) begin
           st[s][w] = L1_UC;
-          do_store(o, s, w);
+          if (o.op == gib_ace_l1_op::OP_LOAD_UNIQUE) do_load(o, s, w);
+          else do_store(o, s, w);
         end else cur_tx = null;
       end
       gib_ace_l1_op::TX_READ_ONCE, gib_ace_l1_op::TX_READ_NOSNOOP: begin

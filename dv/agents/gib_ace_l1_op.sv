@@ -20,7 +20,8 @@ class gib_ace_l1_op;
     OP_WRITE_NOSNOOP,
     OP_ATOMIC,
     OP_EVICT,
-    OP_FLUSH
+    OP_FLUSH,
+    OP_LOAD_UNIQUE
   } op_e;
   // Port transactions (ACE kinds of the snoop filter chapter's tables)
   typedef enum int {

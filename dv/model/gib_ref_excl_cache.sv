@@ -9,7 +9,9 @@
 //   write to the older address fails. excl_write() returns whether the write is performed
 //   (EXOKAY) and applies its disarm; write_seen() is a performed write or atomic of
 //   {port, ID}; invalidate() is a maintenance invalidate of a line that was valid in the
-//   cache (every entry of the line disarmed). Depends only on gib_pkg.
+//   cache (every entry of the line disarmed); l1_dirty_update() is an update pass of the snoop
+//   filter that writes an L1's dirty data into the line (every entry of the line disarmed).
+//   Depends only on gib_pkg.
 // Latency, handshakes: none (functions; one call per request, in the order the cache
 //   serialises them).
 class gib_ref_excl_cache;
@@ -55,6 +57,12 @@ class gib_ref_excl_cache;
   endfunction
 
   function void invalidate(logic [gib_pkg::LINE_ADDR_W-1:0] la);
+    mon[home(la)].invalidate(la);
+  endfunction
+
+  // The dirty data of a store an L1 made is written into line la (snoop filter chapter: the
+  // store came after every exclusive read armed on the line)
+  function void l1_dirty_update(logic [gib_pkg::LINE_ADDR_W-1:0] la);
     mon[home(la)].invalidate(la);
   endfunction
 
