@@ -1011,6 +1011,18 @@ eviction pressure (``top_snoop_backinv``) are the L1 model's tests
        exclusive write answers EXOKAY and L1 0 then loads the written bytes
      - exclusive monitor model, the tests' line images
      - fail on this tree: exclusives of a port without an L1 are not snooped
+   * - ``top_excl_l1_store_dirty``, ``top_excl_l1_store_upgrade``, ``top_excl_l1_store_wb``,
+       ``top_excl_l1_store_clean``
+     - ``dv/tests/mk/dvtop_excl.mk``. Per bank, between the DMA port's exclusive read and
+       its exclusive write of 8 bytes, L1 0 stores those bytes: after a ReadUnique, kept
+       dirty (the write's CleanInvalid brings the data in); after a CleanUnique from
+       SharedClean held before the exclusive read; after a ReadUnique, then written back
+       (WriteBack, B OKAY; no snoop). The exclusive write answers OKAY; a plain read, a line
+       read and L1 0's load return the L1's bytes, none of the write's. Control: L1 0 takes
+       the line with a ReadUnique and stores nothing: EXOKAY, the bytes written
+     - exclusive monitor model, the tests' line images
+     - pass in datacenter_nvme; the first two answer EXOKAY over the L1's store when the
+       update pass does not disarm
    * - ``top_excl_atomic_rack``
      - Port 0 coherent, its L1 pulsing RACK after each read and none after atomics: twelve
        AtomicLoad ADD of 8 bytes, shareable and non-shareable alternately, complete with the

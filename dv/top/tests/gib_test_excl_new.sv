@@ -11,6 +11,11 @@
 `include "dv/top/tests/gib_test_excl_atomic_rack.sv"
 `include "dv/top/tests/gib_test_excl_maint_inval.sv"
 `include "dv/top/tests/gib_test_excl_id_banks.sv"
+`include "dv/top/tests/gib_test_excl_l1_store_base.sv"
+`include "dv/top/tests/gib_test_excl_l1_store_dirty.sv"
+`include "dv/top/tests/gib_test_excl_l1_store_upgrade.sv"
+`include "dv/top/tests/gib_test_excl_l1_store_wb.sv"
+`include "dv/top/tests/gib_test_excl_l1_store_clean.sv"
 
 function automatic gib_test_base new_excl_test(string name, gib_tb_env env);
   case (name)
@@ -38,6 +43,26 @@ function automatic gib_test_base new_excl_test(string name, gib_tb_env env);
       gib_test_excl_id_banks t_excl_id_banks;
       t_excl_id_banks = new(env);
       return t_excl_id_banks;
+    end
+    "excl_l1_store_dirty": begin
+      gib_test_excl_l1_store_dirty t_excl_l1_store_dirty;
+      t_excl_l1_store_dirty = new(env);
+      return t_excl_l1_store_dirty;
+    end
+    "excl_l1_store_upgrade": begin
+      gib_test_excl_l1_store_upgrade t_excl_l1_store_upgrade;
+      t_excl_l1_store_upgrade = new(env);
+      return t_excl_l1_store_upgrade;
+    end
+    "excl_l1_store_wb": begin
+      gib_test_excl_l1_store_wb t_excl_l1_store_wb;
+      t_excl_l1_store_wb = new(env);
+      return t_excl_l1_store_wb;
+    end
+    "excl_l1_store_clean": begin
+      gib_test_excl_l1_store_clean t_excl_l1_store_clean;
+      t_excl_l1_store_clean = new(env);
+      return t_excl_l1_store_clean;
     end
     default: return null;
   endcase
