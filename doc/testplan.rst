@@ -1021,7 +1021,7 @@ eviction pressure (``top_snoop_backinv``) are the L1 model's tests
        read and L1 0's load return the L1's bytes, none of the write's. Control: L1 0 takes
        the line with a ReadUnique and stores nothing: EXOKAY, the bytes written
      - exclusive monitor model, the tests' line images
-     - pass in datacenter_nvme; the first two answer EXOKAY over the L1's store when the
+     - pass in both; the first two answer EXOKAY over the L1's store when the
        update pass does not disarm
    * - ``top_excl_atomic_rack``
      - Port 0 coherent, its L1 pulsing RACK after each read and none after atomics: twelve
