@@ -131,9 +131,8 @@ class gib_test_track_base extends gib_test_snoop_l1base;
   // Maintenance clean-invalidate of line a by address range, polled until DONE; the memory
   // holds back the B of its writeback for hold_cycles
   task clean_inval_held(longint a, string what, output gib_dv_agents_pkg::gib_axi_txn wb);
-    logic        [31:0] rd;
-    bit                 err;
-    int unsigned        n;
+    logic [31:0] rd;
+    bit          err;
     env.mem.set_latency(RD_LAT_MIN, RD_LAT_MAX, hold_cycles, hold_cycles);
     wr_ok(R_MAINT_FIRST_LO, a[31:0] & 32'hFFFF_FFC0, what);
     wr_ok(R_MAINT_FIRST_HI, 32'(a[39:32]), what);
@@ -143,21 +142,32 @@ class gib_test_track_base extends gib_test_snoop_l1base;
     xfer(1'b1, R_MAINT_CMD, 32'h8000_0000 | 32'(MAINT_KIND_RANGE << 4) | 32'(MAINT_OP_CLEAN_INVAL),
          4'hf, rd, err);
     check(!err, $sformatf("%s: MAINT_CMD answered PSLVERR", what));
-    n = 0;
-    do begin
-      xfer(1'b0, R_MAINT_STATUS, '0, 4'h0, rd, err);
-      n++;
-    end while (!rd[1] && n < 20000);
-    check(rd[1], $sformatf("%s: clean-invalidate not DONE after %0d status reads", what, n));
+    // The clean reports DONE only after its writebacks' write responses (maintenance chapter),
+    // so the line is in the victim buffer, its B held, while the command still runs
     wait_held_wb(a, 2000, wb);
     check(wb != null, $sformatf("%s: no writeback of %010h waiting for its B", what, a));
+    xfer(1'b0, R_MAINT_STATUS, '0, 4'h0, rd, err);
+    check(!rd[1], $sformatf("%s: clean-invalidate DONE (status %08h) with its B held", what, rd));
     gib_dv_log::info(name, $sformatf(
-                     "%s: clean-invalidate of %010h DONE (status %08h); B held for %0d cycles",
+                     "%s: clean-invalidate of %010h running (status %08h); B held for %0d cycles",
                      what,
                      a,
                      rd,
                      HOLD_CYCLES
                      ));
+  endtask
+
+  // The running maintenance command reports DONE within n status reads
+  task maint_done_wait(int unsigned n_max, string what);
+    logic        [31:0] rd;
+    bit                 err;
+    int unsigned        n;
+    n = 0;
+    do begin
+      xfer(1'b0, R_MAINT_STATUS, '0, 4'h0, rd, err);
+      n++;
+    end while (!rd[1] && n < n_max);
+    check(rd[1], $sformatf("%s: maintenance not DONE after %0d status reads", what, n));
   endtask
 
   // A single-line write of the DMA port of bytes [a, a + 8) (a 8-byte aligned) with value v;

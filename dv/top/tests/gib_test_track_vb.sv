@@ -15,7 +15,8 @@
 //     bytes); a DMA write of those 8 bytes must send one CleanInvalid to that L1 (none to the
 //     others), leave it Invalid, and the L1's next load returns the DMA's new bytes;
 //   - clean-invalidate and ReadNotSharedDirty: a maintenance clean-invalidate of the line by
-//     address range puts it into the victim buffer; the L1 loads it with ReadNotSharedDirty.
+//     address range puts it into the victim buffer (the command must not report DONE while its
+//     B is held); the L1 loads it with ReadNotSharedDirty, then the command reports DONE.
 //     With a second L1 (main configuration), that L1 stores 8 bytes at byte 48 (ReadUnique):
 //     the first L1 must get one CleanInvalid and end Invalid, the second UniqueDirty; with one
 //     L1 (smallest), a DMA write of those bytes must send the L1 one CleanInvalid. A DMA read
@@ -172,6 +173,7 @@ class gib_test_track_vb extends gib_test_track_base;
     check(ok, $sformatf("%s: the L1's load not done within %0d cycles", what, op_limit));
     if (!ok) return;
     report_times(what, wb, env.mem.cyc);
+    maint_done_wait(20000, what);
     check(o.data[63:0] == bytes8(d2, 40), $sformatf(
           "%s: L1 load returns %016h, the DMA wrote %016h", what, o.data[63:0], bytes8(d2, 40)));
     expect_state(0, z, gib_ace_l1::L1_SC, {what, ": after the load"});
