@@ -239,8 +239,7 @@ Top-level tests
        the exclusive write to bank 0 answers OKAY, the plain write's bytes stay; the one to
        bank 1 answers EXOKAY)
      - both
-     - fail on this tree: the exclusive write answers EXOKAY and writes (the invalidate does
-       not disarm; each bank keeps its own reservation of the pair)
+     - pass in both configurations
    * - ``tb_top_maint``
      - Clean, invalidate, clean-invalidate by range, set/way and whole cache, under
        traffic; way shutdown and power-up
@@ -287,9 +286,9 @@ Top-level tests
        model; passes (probe ``gib_tb_eager_probe``) and gate closures between passes required
        non-zero
      - both
-     - fails on this tree (the assertion fires): ``top_wbpwr_eager_gate*``
-       (``CG_IDLE_CYCLES`` 3 and ``EAGER_INTERVAL`` 16, smallest 5 and 13) and
-       ``top_wbpwr_eager_gate_reset*`` (reset values 8 and 16)
+     - pass in both configurations: ``top_wbpwr_eager_gate*`` (``CG_IDLE_CYCLES`` 3 and
+       ``EAGER_INTERVAL`` 16, smallest 5 and 13) and ``top_wbpwr_eager_gate_reset*`` (reset
+       values 8 and 16)
    * - ``tb_top_apb``
      - Register access through the clock crossing, reset values, error logs,
        interrupt status, enable and raw, counters
@@ -901,8 +900,7 @@ the full-system random test.
        memory as the model has it within exit latency + 200 cycles, written once, one exit,
        one drain, ``WB_STATUS.HELD`` 0 (``dv/tests/mk/dvtop_wbpwr.mk``)
      - the victim held (``WB_STATUS``), no memory write before the clean (checked)
-     - fails on this tree: whole-cache, the line not in memory after DONE (``WB_STATUS``
-       0x107); by range, no DONE (the line step waits for the held entry)
+     - pass in both configurations
 
 Cover points (``gib_tb_wbatch_cov`` bound to ``gib_mem_sr``; checked by ``make coverage``
 from ``dv/coverage/cover_points.txt``): a drain by each trigger as the chapter counts it
@@ -1012,7 +1010,7 @@ eviction pressure (``top_snoop_backinv``) are the L1 model's tests
        after a one-byte store; the DMA port's exclusive read returns the store (EXOKAY), its
        exclusive write answers EXOKAY and L1 0 then loads the written bytes
      - exclusive monitor model, the tests' line images
-     - fail on this tree: exclusives of a port without an L1 are not snooped
+     - pass in both configurations
    * - ``top_excl_l1_store_dirty``, ``top_excl_l1_store_upgrade``, ``top_excl_l1_store_wb``,
        ``top_excl_l1_store_clean``
      - ``dv/tests/mk/dvtop_excl.mk``. Per bank, between the DMA port's exclusive read and
@@ -1030,7 +1028,7 @@ eviction pressure (``top_snoop_backinv``) are the L1 model's tests
        AtomicLoad ADD of 8 bytes, shareable and non-shareable alternately, complete with the
        old values of ``gib_ref_atomic``; a later load completes
      - ``gib_ref_atomic``, the test's line image
-     - fails on this tree: the seventh atomic is never answered
+     - passes in both configurations
    * - ``top_track_vb``
      - A dirty line in the victim buffer, its writeback's B held 3,000 cycles by the memory
        model: ReadUnique, store at byte 40 and WriteBack of L1 0, then a DMA read returns the
@@ -1039,21 +1037,21 @@ eviction pressure (``top_snoop_backinv``) are the L1 model's tests
        ReadUnique of L1 1 (main) or a DMA write (smallest) sends L1 0 one CleanInvalid; the
        coherence checker's inclusion and unique checks every cycle
      - premise: the memory model's write latency holds the B
-     - fails in both
+     - passes in both
    * - ``top_track_err``
      - Every memory read of a line answers SLVERR: ReadShared of L1 0 answered within 2,000
        cycles, SLVERR on every R beat, exactly one memory read (the read is its fetch's one
        target); a later DMA read misses (a new memory read, SLVERR); a later DMA write sends
        no snoop (SLVERR on B)
      - premise: memory error range, the model's persistent error
-     - fails in both
+     - passes in both
    * - ``top_track_car``
      - ``LOCK_WAYS`` = 1, window 0 at 0x50000000 (4 KiB) active: ReadShared of L1 0 of the
        window's first line reads zero with no memory read; a DMA write of 8 bytes sends L1 0
        one CleanInvalid before its B, the L1 is Invalid and reloads the written bytes; the
        directory marks the L1's copy every cycle
      - premise: the lockdown model (``gib_ref_lock``)
-     - fails in both
+     - passes in both
 
 Cover points (``gib_tb_snoop_cov`` bound to ``gib_l2c_top``, from the top-level ACE ports
 alone; ``gib_tb_snoop_bank_cov`` bound to every ``gib_bank``, from its snoop event port;
@@ -1089,7 +1087,7 @@ Performance tests
        from every beat to the line end; data against the model, no memory read
        (``top_wbpwr_hit_wrap``, both configurations)
      - at most 10 cycles
-     - fails on this tree: WRAP from the upper half 11 cycles, every other shape 10
+     - passes in both configurations: 10 cycles for every shape
    * - Hit bandwidth
      - Ports 0 to 3 issue 64-byte line reads (``ARLEN`` 3, 128-bit) to preloaded lines
        spread over all banks, at least four outstanding per port, ``RREADY`` high; R
