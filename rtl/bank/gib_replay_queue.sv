@@ -1,24 +1,23 @@
 // gib_replay_queue: requests that met a hazard, held until their wait condition clears.
 //
 // Function: CFG.replay_depth entries in flops, each a line request with its source, a wait
-//   condition (gib_bank_pkg::wait_e) and a tail flag. T4 writes an entry (new, or an update of
-//   the entry a replayed request already holds) and frees the entry of a replayed request that
-//   went ahead. Per-line order: a request to a line that has a tail entry here joins behind it
-//   (WAIT_ENTRY on that entry), so requests to one line leave in arrival order; a refetch's
-//   entry locks its line instead (lk_hit, looked up at T3) until it is freed. A waiting entry
-//   becomes ready when its condition clears (MSHR or victim entry released, now or one cycle
-//   before, or already invalid; any MSHR or victim entry free; any MSHR released; response
-//   room; predecessor freed; line lock released, now or one cycle before, or not held; bw_open;
-//   WAIT_LOCK: an atomic's line lock). A fill entering T1 (mshr_soon) releases its MSHR
-//   at its T4, three cycles later: it wakes the requests waiting for any MSHR at once, so that
-//   they reach T4 just after the release. A failed fill marks the tracking reads waiting for it:
-//   they re-enter with its response (out_fresp). Ready entries re-enter T1 oldest first (age
-//   matrix: the order in which entries were written as new entries; an atomic at the head is
-//   offered only while T1 admits one, atomic_ok); an issued entry stays allocated (in flight)
-//   until T4 frees or re-waits it, and keeps its age.
-// Latency: an entry written at T4 is ready at the earliest in the next cycle.
-// Handshakes: out_valid/out_ready (out_ready = T1 took the entry). The tag pipeline admits a
-//   new request only while free_count covers every request in flight without an entry.
+//   condition (gib_bank_pkg::wait_e) and a tail flag. T4 writes an entry (new, or an update of the
+//   entry a replayed request already holds) and frees the entry of a replayed request that went
+//   ahead. Per-line order: a request to a line that has a tail entry here joins behind it
+//   (WAIT_ENTRY on that entry), so requests to one line leave in arrival order; a refetch's entry
+//   locks its line instead (lk_hit, looked up at T3) until it is freed. A waiting entry becomes
+//   ready when its condition clears (MSHR or victim entry released, now or one cycle before, or
+//   already invalid; any MSHR or victim entry free; any MSHR released; response room; predecessor
+//   freed; line lock released, now or one cycle before, or not held; bw_open; WAIT_LOCK: an
+//   atomic's line lock). A fill entering T1 (mshr_soon) releases its MSHR at its T4, three cycles
+//   later: it wakes the requests waiting for any MSHR at once, so that they reach T4 just after the
+//   release; a failed fill marks the tracking reads waiting for it (they re-enter with its
+//   response, out_fresp). Ready entries re-enter T1 oldest first (age matrix: the order in which
+//   entries were written as new entries; an atomic at the head is offered only while T1 admits one,
+//   atomic_ok); an issued entry stays allocated until T4 frees or re-waits it, and keeps its age.
+// Latency: an entry written at T4 is ready at the earliest in the next cycle. Handshakes:
+//   out_valid/out_ready (T1 took the entry); T1 admits a new request only while free_count
+//   covers every request in flight without an entry.
 module gib_replay_queue #(
     parameter string         CONFIG = "datacenter_nvme",
     parameter gib_pkg::cfg_t CFG    = gib_pkg::cfg_by_name(CONFIG)

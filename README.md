@@ -337,6 +337,7 @@ test named here passed except `top_perf_vahint` and `top_perf_wbatch` (known fai
 | miss bandwidth on the master R channel, 150-cycle memory | at least 24 B/cycle | 25.40 B/cycle | `top_perf_miss_bw` |
 | write throughput, four ports of full-line writes to resident lines | at least the 1.000 lines/cycle of the design before the write data buffer | 1.000 lines/cycle (W-channel peak) | `top_perf_wr_bw` |
 | prefetch benefit on the project's four-core kernel (`dv/tests/cases/`) | demand misses down at least 40%, accuracy at least 70% | 42.7% fewer demand misses at 99.3% accuracy (prefetcher on its gated clock); two more seeds of the kernel 43.1% at 99.0% and 42.5% at 99.1% | `top_perf_prefetch`, `top_perf_prefetch_k1`, `top_perf_prefetch_k2` |
+| read hit latency of every burst shape (WRAP from every beat, INCR from every beat), idle cache, every port and bank | at most 10 cycles | 10 cycles (smallest configuration also 10) | `top_wbpwr_hit_wrap`, `top_wbpwr_hit_wrap_client` |
 | read hit latency with clock gating on and the bank's gate closed before each AR | at most 10 cycles | 10 cycles | `top_perf_hit_latency_gated` |
 | bank clock gated after the last activity, default setting (every bank and the prefetcher) | at most 16 cycles | 9 cycles | `top_perf_clock_gate` |
 | QREQn low to QACCEPTn low, clean idle cache (both quiesce policies) | at most 64 cycles | 8 cycles | `top_perf_qaccept` |
@@ -478,19 +479,56 @@ Tests listed in `dv/tests/known_failing.txt` (they run in `make test` and are re
   pages; in the smallest configuration the banks drop most prefetches (2 of 4 MSHRs kept for
   demand) and the 8-entry hint table is replaced 56 times in 64 inserts.
 
-Known issues of the snoop filter, found by reasoning and not hit by any test (bank chapter
+Known issues of the snoop filter and the exclusive monitor, found by reasoning (bank chapter
 and snoop filter chapter, Bank implementation); the first two block the release:
 
 - A line that an L1 holds and whose cache copy is invalidated by a refetch (an uncorrectable
   word in a clean line) or a tag parity error is not back-invalidated: the directory loses
   the L1's copy, so a later write from another agent does not invalidate it (a stale L1 copy,
-  a coherence failure).
+  a coherence failure). Not hit by any test.
+- A tracking read that hits a clean line with an uncorrectable word takes its grant at T4 and
+  is turned into a refetch at D2 without an answer; the refetch then waits for its own grant
+  entry, which only the read's RACK would free, so the read is never answered (a hang).
+  Reproduced by a throwaway run (two flipped bits in one word of the line, no answer in 4,000
+  cycles); no registered test. A likely repair frees the grant entry when the granted hit
+  becomes a refetch.
 - A maintenance pass that waits for a back-invalidation retries through T1 (no wait
   condition), and a snoop timeout during maintenance is only logged; a second snoop error
   event of one kind while one is pending in a bank is lost (counted once).
+- A RACK of a tracking read answered with an error (a failed fill or a snoop timeout, which
+  take no grant) can free a grant that another outstanding tracking read of the same line
+  from the same port holds (two such reads on different IDs). Not hit by any test.
+- A tag parity error that drops a dirty line does not disarm the exclusive monitor's entries
+  of that line (only a maintenance invalidate does: atomics chapter, Exclusive monitor); the
+  data of the line is lost either way.
 
 Fixed in this release and found by its tests:
 
+- Coherence of L1 copies: a tracking read of a line in the victim buffer waits for the
+  entry's write response instead of being answered from it without a grant; a tracking read
+  whose fill fails is answered with the fill's error on every beat (no grant, nothing
+  installed) instead of fetching again; a tracking read of a cache-as-RAM window line
+  zero-fills and is then answered under a grant; exclusive reads and writes of ports without
+  an L1 are snooped as ReadOnce and WriteUnique; an update pass that writes an L1's dirty data
+  disarms the exclusive monitor's entries of the line (`top_track_vb`, `top_track_err`,
+  `top_track_car`, `top_excl_coh_write`, `top_excl_coh_read`, `top_excl_l1_store_dirty`,
+  `_upgrade`, `_wb`, `_clean`, each with its `_client` twin).
+- Exclusive monitor: a maintenance invalidate disarms every entry of each line it makes
+  invalid (by range, set and way, whole cache), and one {port, ID} holds one reservation in
+  the whole cache: an arm in one bank clears the pair's entry in the others, waking a gated
+  bank for it (`top_excl_maint_inval`, `top_excl_id_banks`).
+- RACK: an AXI5 atomic on a coherent port takes no room in the RACK completion queue, so a
+  port no longer stops after six atomics (`top_excl_atomic_rack`).
+- Write-back batching: a maintenance clean or clean-invalidate (every scope, and the
+  clean-first quiesce's) drains the held victims and reports DONE only after the write
+  responses of the writebacks it waits for (`top_wbpwr_clean_held`, `_clean_inval_held`,
+  `_range_clean_held`, `_range_inval_held`).
+- Read hit latency: a WRAP burst that starts in the upper half of the line now has its first
+  beat in cycle 10, not 11: the bank returns the half of the first beat first
+  (`top_wbpwr_hit_wrap`, every port, bank and start beat).
+- Clock gating: an offered eager write-back pass is a wake cause of its bank's gate, so the
+  gate no longer closes on a bank that is starting a pass (`top_wbpwr_eager_gate`,
+  `top_wbpwr_eager_gate_reset`).
 - A pass that replayed or was dropped at T4 but invalidated ways (a refetch, a tag parity
   error) cleared its same-set mark in D1 and D2, so a younger same-set request with a tag read
   from before the invalidation rewrote the entry valid and dirty from its old copy: a line
@@ -525,8 +563,8 @@ Fixed in this release and found by its tests:
   the AR channel since the period start the first line may come later. The test now accepts a
   late first line only in that case; every other check is unchanged.
 
-Release 1.0 is not declared: the release checks below are not all passed, and the snoop
-filter's two blocking issues above are open.
+Release 1.0 is not declared: the release checks below are not all passed, and the two
+blocking issues above are open.
 
 Targets and sign-off not met or not measured:
 
