@@ -4,16 +4,17 @@
 //
 // Function: prefetcher off, gating on with CG_IDLE_CYCLES = +cg_idle=N, EAGER_INTERVAL =
 //   +eager_interval=N (defaults: the reset values 8, 16), memory read latency 300. Each of
-//   +tries=N tries (60): with EAGER_EN = 0, four sets of bank 0 filled with dirty lines
-//   (full-line writes) and one read miss each (the set enters the bank's recent-set list);
+//   +tries=N tries (60): with EAGER_EN = 0, four sets of bank 0 filled by full-line writes
+//   (two with their second line read clean, so that its pass writes nothing) and one read miss
+//   each (it evicts the first line; the set enters the bank's recent-set list);
 //   with no read outstanding, EAGER_EN set and bank 0 gated; a read hit wakes bank 0, and d
 //   cycles later (d swept over the tries, 0 to CG_IDLE_CYCLES + 31) read misses in bank 1
 //   start, one at a time, keeping DRAM busy (passes allowed from then); then read hits at
 //   random spacing wake bank 0, which idles and gates between passes, until its four passes
 //   ran or 60 wakes. The bound checker's a_closed_only_idle (gib_pwr_gate_chk) must never fire
 //   (an assertion failure stops the run); bank 0's passes (probe gib_tb_eager_probe) and gate
-//   closures between passes (probe gib_tb_pwr_probe) must be non-zero; reads are checked by
-//   the scoreboard; a read-back, a whole-cache clean and the memory image against the model.
+//   closures between two passes of a try (gib_tb_pwr_probe) must be non-zero; the scoreboard
+//   checks reads; a read-back, a whole-cache clean and the memory image against the model.
 // Latency, handshakes: memory read 300, write 10 to 40 cycles, ports at full speed.
 class gib_test_wbpwr_eager_gate extends gib_test_wbatch_base;
   localparam int unsigned NSETS = 4;
@@ -24,15 +25,21 @@ class gib_test_wbpwr_eager_gate extends gib_test_wbatch_base;
   int unsigned cg_idle;
   int unsigned interval;
   int unsigned tries;
-  bit          bg_stop;
+  bit bg_stop;
   int unsigned bg_n;
-  longint      closures [$];  // first gated cycle of each closure of bank 0's gate
+  longint closures[$];  // first gated cycle of each closure of bank 0's gate
+  int unsigned between;  // closures between two passes of one try
+  int unsigned gaps_closed;  // intervals between two passes of one try with a closure
+  int unsigned intervals;  // intervals between two passes of one try
 
   function new(gib_tb_env env_i);
     super.new(env_i, "wbpwr_eager_gate");
     if (!$value$plusargs("cg_idle=%d", cg_idle)) cg_idle = 8;
     if (!$value$plusargs("eager_interval=%d", interval)) interval = 16;
     if (!$value$plusargs("tries=%d", tries)) tries = 60;
+    between     = 0;
+    gaps_closed = 0;
+    intervals   = 0;
   endfunction
 
   // Background line read misses in bank 1, one outstanding at a time
@@ -51,6 +58,26 @@ class gib_test_wbpwr_eager_gate extends gib_test_wbatch_base;
     end
   endtask
 
+  // Closures of bank 0's gate between consecutive passes of one try (passes n0 and later)
+  function void count_between(int unsigned n0);
+    longint a;
+    longint b;
+    bit     any;
+    for (int unsigned i = n0 + 1; i < gib_tb_eager_obs::bank0_cyc.size(); i++) begin
+      a   = gib_tb_eager_obs::bank0_cyc[i-1];
+      b   = gib_tb_eager_obs::bank0_cyc[i];
+      any = 1'b0;
+      foreach (closures[c]) begin
+        if (closures[c] > a && closures[c] < b) begin
+          between++;
+          any = 1'b1;
+        end
+      end
+      intervals++;
+      if (any) gaps_closed++;
+    end
+  endfunction
+
   function int unsigned set_of_try(int unsigned i, int unsigned j);
     int unsigned nsets;
     nsets = 1 << gib_pkg::cfg_set_w(env.cfg);
@@ -63,13 +90,27 @@ class gib_test_wbpwr_eager_gate extends gib_test_wbatch_base;
     int unsigned wakes;
     int unsigned d;
     bit          gated;
+    int unsigned n0;
     tag0 = TAG_BASE + i * (nw + 1);
     reg_wr_chk(R_WB_CTRL, 32'h0, 32'h0);
+    // Lines installed in order tag0, tag0 + 1, ...: the read miss below evicts tag0 and the
+    // pass cleans the set's next LRU line, tag0 + 1, dirty in the first half of the sets and
+    // installed clean by a read in the others (a pass that writes nothing lets the bank idle
+    // and gate before the next pass)
+    for (int unsigned j = 0; j < NSETS; j++) begin
+      env.masters[0].issue(env.seq.line(1'b1, la(0, set_of_try(i, j), tag0), 8'h0));
+      if (j < NSETS / 2)
+        env.masters[0].issue(env.seq.line(1'b1, la(0, set_of_try(i, j), tag0 + 1), 8'h1));
+    end
+    env.masters[0].wait_idle(50000, ok_flag);
+    for (int unsigned j = NSETS / 2; j < NSETS; j++)
+      env.masters[0].issue(env.seq.line(1'b0, la(0, set_of_try(i, j), tag0 + 1), 8'(4 + j)));
+    env.masters[0].wait_idle(50000, ok_flag);
     for (int unsigned j = 0; j < NSETS; j++)
-      for (int unsigned t = 0; t < nw; t++)
+      for (int unsigned t = 2; t < nw; t++)
         env.masters[0].issue(env.seq.line(1'b1, la(0, set_of_try(i, j), tag0 + t), 8'(t % 8)));
     env.masters[0].wait_idle(50000, ok_flag);
-    check(ok_flag, $sformatf("try %0d: dirty lines not written within 50000 cycles", i));
+    check(ok_flag, $sformatf("try %0d: the sets' lines not installed within 50000 cycles", i));
     for (int unsigned j = 0; j < NSETS; j++)
       env.masters[0].issue(env.seq.line(1'b0, la(0, set_of_try(i, j), tag0 + nw), 8'(8 + j)));
     env.masters[0].wait_idle(50000, ok_flag);
@@ -78,6 +119,7 @@ class gib_test_wbpwr_eager_gate extends gib_test_wbatch_base;
       @(posedge env.ctrl.clk);
     // No read outstanding: eager passes are not allowed yet, and bank 0 gates
     p0 = gib_tb_eager_obs::passes[0];
+    n0 = gib_tb_eager_obs::bank0_cyc.size();
     reg_wr_chk(R_WB_CTRL, EAGER_EN, EAGER_EN);
     wait_gated(0, 4, 5000, gated);
     check(gated, $sformatf("try %0d: premise: bank 0 did not gate with nothing to do", i));
@@ -111,6 +153,7 @@ class gib_test_wbpwr_eager_gate extends gib_test_wbatch_base;
     check(ok_flag, $sformatf("try %0d: background read not answered within 5000 cycles", i));
     env.cycles(2 * interval + 40);
     reg_wr_chk(R_WB_CTRL, 32'h0, 32'h0);
+    count_between(n0);
     gib_dv_log::info(name, $sformatf(
                      "try %0d (d %0d): %0d passes of bank 0 after %0d wakes (%0d passes, %0d %s)",
                      i,
@@ -118,17 +161,14 @@ class gib_test_wbpwr_eager_gate extends gib_test_wbatch_base;
                      gib_tb_eager_obs::passes[0] - p0,
                      wakes,
                      gib_tb_eager_obs::passes[0],
-                     closures.size(),
-                     "gate closures so far"
+                     between,
+                     "gate closures between passes so far"
                      ));
   endtask
 
   virtual task run();
-    longint      hit;
-    longint      pc          [$];
-    int unsigned between;
-    int unsigned gaps_closed;
-    int unsigned k;
+    longint hit;
+    longint pc  [$];
     prefetch_off();
     env.set_full_speed();
     env.mem.set_latency(300, 300, 10, 40);
@@ -148,18 +188,7 @@ class gib_test_wbpwr_eager_gate extends gib_test_wbatch_base;
     env.wait_idle(20000, "end of the tries");
     mem_settle("end of the tries");
     read_wb_counters();
-    // closures of bank 0's gate between two of its passes, and pass intervals with a closure
     foreach (gib_tb_eager_obs::bank0_cyc[i]) pc.push_back(gib_tb_eager_obs::bank0_cyc[i]);
-    between     = 0;
-    gaps_closed = 0;
-    k           = 0;
-    foreach (closures[c]) begin
-      if (pc.size() >= 2 && closures[c] > pc[0] && closures[c] < pc[pc.size()-1]) between++;
-    end
-    for (int unsigned i = 1; i < pc.size(); i++) begin
-      while (k < closures.size() && closures[k] <= pc[i-1]) k++;
-      if (k < closures.size() && closures[k] < pc[i]) gaps_closed++;
-    end
     gib_dv_log::info(name, $sformatf(
                      "FIGURE CG_IDLE_CYCLES %0d EAGER_INTERVAL %0d: %0d eager passes of bank 0",
                      cg_idle,
@@ -170,8 +199,8 @@ class gib_test_wbpwr_eager_gate extends gib_test_wbatch_base;
                      "FIGURE %0d gate closures of bank 0 between passes, in %0d of %0d %s %0d",
                      between,
                      gaps_closed,
-                     (pc.size() > 0) ? pc.size() - 1 : 0,
-                     "pass intervals; WB_EAGER_CLEANS",
+                     intervals,
+                     "intervals between two passes of a try; WB_EAGER_CLEANS",
                      wbc[WC_EAGER]
                      ));
     check(pc.size() > 0, "no eager pass of bank 0 ran: the stimulus did not reach the window");
