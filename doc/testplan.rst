@@ -273,8 +273,8 @@ Top-level tests
      - Eager write-back passes of bank 0 against its clock gate while DRAM is busy: 60 tries,
        the start of the passes swept over the bank's idle count, then wakes at random
        spacing; ``a_closed_only_idle`` of ``gib_pwr_gate_chk`` never fires, data against the
-       model; passes (probe ``gib_tb_eager_probe``) and gate closures between passes required
-       non-zero
+       model; passes (probe ``gib_tb_eager_probe``) and gate closures between two passes of a
+       try required non-zero
      - both
      - fails on this tree (the assertion fires): ``top_wbpwr_eager_gate*``
        (``CG_IDLE_CYCLES`` 3 and ``EAGER_INTERVAL`` 16, smallest 5 and 13) and
@@ -886,11 +886,11 @@ the full-system random test.
      - A victim held in self-refresh (``SR_EN`` and ``BATCH_EN``, ``LEVEL`` *V*, no hold
        limit, partition 0 on way 0 only, the set's other line invalidated by range) against a
        whole-cache clean (``_clean_inval_held``: clean-invalidate; ``_range_clean_held``,
-       ``_range_inval_held``: the same by range over the held line): DONE, then the line in
-       memory as the model has it within exit latency + 200 cycles, written once, one exit,
-       one drain, ``WB_STATUS.HELD`` 0 (``dv/tests/mk/dvtop_wbpwr.mk``)
+       ``_range_inval_held``: the same by range over the held line): DONE, and the line's
+       writeback complete when DONE is seen, memory holding it as the model has it, written
+       once, one exit, one drain, ``WB_STATUS.HELD`` 0 (``dv/tests/mk/dvtop_wbpwr.mk``)
      - the victim held (``WB_STATUS``), no memory write before the clean (checked)
-     - fails on this tree: whole-cache, the line not in memory after DONE (``WB_STATUS``
+     - fails on this tree: whole-cache, DONE with the line still held (``WB_STATUS``
        0x107); by range, no DONE (the line step waits for the held entry)
 
 Cover points (``gib_tb_wbatch_cov`` bound to ``gib_mem_sr``; checked by ``make coverage``
