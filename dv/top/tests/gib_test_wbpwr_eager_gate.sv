@@ -5,7 +5,7 @@
 // Function: prefetcher off, gating on with CG_IDLE_CYCLES = +cg_idle=N, EAGER_INTERVAL =
 //   +eager_interval=N (defaults: the reset values 8, 16), memory read latency 300. Each of
 //   +tries=N tries (60): with EAGER_EN = 0, four sets of bank 0 filled by full-line writes
-//   (two with their second line read clean, so that its pass writes nothing) and one read miss
+//   (two with their middle way's line read clean, so its pass writes nothing) and one read miss
 //   each (it evicts the first line; the set enters the bank's recent-set list);
 //   with no read outstanding, EAGER_EN set and bank 0 gated; a read hit wakes bank 0, and d
 //   cycles later (d swept over the tries, 0 to CG_IDLE_CYCLES + 31) read misses in bank 1
@@ -93,21 +93,20 @@ class gib_test_wbpwr_eager_gate extends gib_test_wbatch_base;
     int unsigned n0;
     tag0 = TAG_BASE + i * (nw + 1);
     reg_wr_chk(R_WB_CTRL, 32'h0, 32'h0);
-    // Lines installed in order tag0, tag0 + 1, ...: the read miss below evicts tag0 and the
-    // pass cleans the set's next LRU line, tag0 + 1, dirty in the first half of the sets and
-    // installed clean by a read in the others (a pass that writes nothing lets the bank idle
-    // and gate before the next pass)
-    for (int unsigned j = 0; j < NSETS; j++) begin
-      env.masters[0].issue(env.seq.line(1'b1, la(0, set_of_try(i, j), tag0), 8'h0));
-      if (j < NSETS / 2)
-        env.masters[0].issue(env.seq.line(1'b1, la(0, set_of_try(i, j), tag0 + 1), 8'h1));
-    end
+    // Lines installed in way order tag0, tag0 + 1, ...: the read miss below evicts tag0, and
+    // the tree pseudo-LRU then points at the middle way, tag0 + nw / 2, which the pass cleans:
+    // dirty in the first half of the sets, installed clean by a read in the others (a pass that
+    // writes nothing lets the bank idle and gate before the next pass)
+    for (int unsigned j = 0; j < NSETS; j++)
+      for (int unsigned t = 0; t <= nw / 2; t++)
+        if (t < nw / 2 || j < NSETS / 2)
+          env.masters[0].issue(env.seq.line(1'b1, la(0, set_of_try(i, j), tag0 + t), 8'(t % 8)));
     env.masters[0].wait_idle(50000, ok_flag);
     for (int unsigned j = NSETS / 2; j < NSETS; j++)
-      env.masters[0].issue(env.seq.line(1'b0, la(0, set_of_try(i, j), tag0 + 1), 8'(4 + j)));
+      env.masters[0].issue(env.seq.line(1'b0, la(0, set_of_try(i, j), tag0 + nw / 2), 8'(4 + j)));
     env.masters[0].wait_idle(50000, ok_flag);
     for (int unsigned j = 0; j < NSETS; j++)
-      for (int unsigned t = 2; t < nw; t++)
+      for (int unsigned t = nw / 2 + 1; t < nw; t++)
         env.masters[0].issue(env.seq.line(1'b1, la(0, set_of_try(i, j), tag0 + t), 8'(t % 8)));
     env.masters[0].wait_idle(50000, ok_flag);
     check(ok_flag, $sformatf("try %0d: the sets' lines not installed within 50000 cycles", i));
