@@ -95,14 +95,15 @@ class gib_test_wbpwr_eager_gate extends gib_test_wbatch_base;
     reg_wr_chk(R_WB_CTRL, 32'h0, 32'h0);
     // Lines installed in way order tag0, tag0 + 1, ...: the read miss below evicts tag0, and
     // the tree pseudo-LRU then points at the middle way, tag0 + nw / 2, which the pass cleans:
-    // dirty in the first half of the sets, installed clean by a read in the others (a pass that
-    // writes nothing lets the bank idle and gate before the next pass)
+    // installed clean by a read in the first half of the sets, dirty in the others (the passes
+    // that write nothing come first and let the bank idle and gate before the next pass; a
+    // dirty pass's writeback keeps the bank busy past the passes after it)
     for (int unsigned j = 0; j < NSETS; j++)
       for (int unsigned t = 0; t <= nw / 2; t++)
-        if (t < nw / 2 || j < NSETS / 2)
+        if (t < nw / 2 || j >= NSETS / 2)
           env.masters[0].issue(env.seq.line(1'b1, la(0, set_of_try(i, j), tag0 + t), 8'(t % 8)));
     env.masters[0].wait_idle(50000, ok_flag);
-    for (int unsigned j = NSETS / 2; j < NSETS; j++)
+    for (int unsigned j = 0; j < NSETS / 2; j++)
       env.masters[0].issue(env.seq.line(1'b0, la(0, set_of_try(i, j), tag0 + nw / 2), 8'(4 + j)));
     env.masters[0].wait_idle(50000, ok_flag);
     for (int unsigned j = 0; j < NSETS; j++)
