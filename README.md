@@ -612,9 +612,10 @@ Targets and sign-off not met or not measured:
 Weaknesses found and left:
 
 - Coding standard: four modules are past the split guideline of about 600 lines of logic and
-  are not split yet: `gib_tag_exec` (828 lines of logic with the snoop filter's T4 decisions,
-  594 before), `gib_tag_pipe` (754), `gib_bank` (1,145, mostly connections) and
-  `gib_regs_file` (653).
+  are not split yet: `gib_tag_exec` (843 lines of logic with the snoop filter's T4 decisions
+  and the monitor's invalidate lines), `gib_tag_pipe` (764), `gib_bank` (1,190, mostly
+  connections) and `gib_regs_file` (653). Three headers are past 20 lines: `gib_tag_exec`
+  (24), `gib_bank_post` (23) and `gib_tag_hazard` (22).
 - Snoop filter: none of its logic was synthesized, and the port's ARREADY now also passes
   through the ACE decode and the tracking read acceptance (that path had 64 ps of slack in
   the last synthesis of the port); a port hands the snoop crossbar one response every two
