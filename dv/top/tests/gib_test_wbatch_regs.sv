@@ -1,23 +1,24 @@
 // gib_test_wbatch_regs: registers 0x3C0 to 0x3FF of the write-back batching chapter (Registers,
 // Interrupt) and the counters against the test's own counts.
 //
-// Function: reset values (WB_CTRL 0, WB_PARAM LEVEL = the high-water mark and EAGER_INTERVAL
-//   16, WB_HOLD 0x10000, WB_WAKE_LIMIT 0, WB_STATUS and every counter 0, IRQ_ENABLE bit 9 0);
-//   write masks (all ones written to each RW register read back as its fields), a write to a
-//   RO register, a partial write and a misaligned read answer PSLVERR, WB_CNT_CTRL reads 0,
+// Function: reset values (WB_CTRL 0, WB_PARAM LEVEL = the high-water mark and EAGER_INTERVAL 16,
+//   WB_HOLD 0x10000, WB_WAKE_LIMIT 0, WB_STATUS and every counter 0, IRQ_ENABLE bit 9 0); write
+//   masks (all ones written to each RW register read back as its fields), a write to a RO
+//   register, a partial write and a misaligned read answer PSLVERR, WB_CNT_CTRL reads 0,
 //   mem_sr_allow stays low with WB_CTRL 0 whatever the memory does. Then, with the prefetcher
 //   off, against the memory model (idle time 32, exit latency 100): WB_STATUS in self-refresh
-//   with n victims held (ALLOW, ACTIVE, HOLD, HELD = n); a Read, a Level, a Hold time and two
-//   Forced drains (BATCH_EN cleared; a maintenance clean's writeback, never held) made by the
-//   test, so the drain counters are 1, 1, 1 and 2; WB_HELD equal to the victims the test held;
-//   WB_SR_ENTRIES equal to the model's entries, WB_SR_CYCLES and WB_ALLOW_CYCLES within two
-//   cycles a self-refresh of the model's counts; CLEAR zeroes every counter. Wake event: with
-//   exit latency 400 and WB_WAKE_LIMIT 100 a read miss in self-refresh sets IRQ_RAW bit 9 (the
-//   pin only once IRQ_ENABLE bit 9 is set); the W1C of IRQ_STATUS bit 9 clears it and lowers
-//   the pin; with WB_WAKE_LIMIT 1,000 (above the exit latency) the same read sets nothing.
-//   Batching without self-refresh (BATCH_EN alone): a victim held with WB_STATUS HOLD and no
-//   ALLOW, drained by a read miss; SR_EN set over a held victim lets the memory enter. A
-//   read-back, a whole-cache clean and the memory image at the end.
+//   with n victims held (ALLOW, ACTIVE, HOLD, HELD = n); drains by Read, Level, Hold time and
+//   Forced twice (BATCH_EN cleared; a range clean over one held victim, its writeback and the
+//   clean's in memory at DONE): drain counters 1, 1, 1, 2; WB_HELD the victims the test held (the
+//   one that reaches the level may be queued after its trigger: held or not); WB_SR_ENTRIES equal
+//   to the model's entries, WB_SR_CYCLES and WB_ALLOW_CYCLES within two cycles a self-refresh of
+//   the model's counts; CLEAR zeroes every counter. Wake event: with exit latency 400 and
+//   WB_WAKE_LIMIT 100 a read miss in self-refresh sets IRQ_RAW bit 9 (the pin only once
+//   IRQ_ENABLE bit 9 is set); the W1C of IRQ_STATUS bit 9 clears it and lowers the pin; with
+//   WB_WAKE_LIMIT 1,000 (above the exit latency) the same read sets nothing. Batching without
+//   self-refresh (BATCH_EN alone): a victim held with WB_STATUS HOLD and no ALLOW, drained by a
+//   read miss; SR_EN set over a held victim lets the memory enter. Last: read-back, whole-cache
+//   clean, memory image. Every eviction is checked by the probe.
 // Latency, handshakes: memory at full speed (read 40, write 20 cycles).
 class gib_test_wbatch_regs extends gib_test_wbatch_base;
   localparam int unsigned SR_IDLE = 32;
@@ -25,11 +26,15 @@ class gib_test_wbatch_regs extends gib_test_wbatch_base;
 
   int unsigned next_set;
   int unsigned held_n;
+  // Victims that reached the batch level: each becomes queued (D2) after the Level trigger its
+  // allocation raised, or just before it, so it is held or not by pipeline timing
+  int unsigned held_extra;
 
   function new(gib_tb_env env_i);
     super.new(env_i, "wbatch_regs");
-    next_set = 3;
-    held_n   = 0;
+    next_set   = 3;
+    held_n     = 0;
+    held_extra = 0;
   endfunction
 
   // A fresh dirty set of bank b, filled now, evicted later by hold()
@@ -38,9 +43,24 @@ class gib_test_wbatch_regs extends gib_test_wbatch_base;
     fill_set_dirty(b, s, 100, "dirty set");
   endtask
 
-  task hold(int unsigned b, int unsigned s);
+  // One dirty eviction of set s of bank b (checked by the tag pipeline probe); with level_hit
+  // it is the one that reaches the batch level, held or not by pipeline timing
+  task evict(int unsigned b, int unsigned s, bit level_hit);
+    longint ev0;
+    ev0 = gib_tb_wbatch_obs::dirty_evictions[b];
     evict_one(b, s, 100 + nw, "evicting write");
-    held_n++;
+    check(gib_tb_wbatch_obs::dirty_evictions[b] == ev0 + 1, $sformatf(
+          "premise: the evicting write to set %0d of bank %0d made %0d dirty evictions, not 1",
+          s,
+          b,
+          gib_tb_wbatch_obs::dirty_evictions[b] - ev0
+          ));
+    if (level_hit) held_extra++;
+    else held_n++;
+  endtask
+
+  task hold(int unsigned b, int unsigned s);
+    evict(b, s, 1'b0);
   endtask
 
   task irq_pin(bit level, string what);
@@ -101,8 +121,14 @@ class gib_test_wbatch_regs extends gib_test_wbatch_base;
           wbc[WC_ALLOW] + 2 * env.mem_sr.entries + 4 >= env.mem_sr.allow_cycles,
         $sformatf(
         "%s: WB_ALLOW_CYCLES %0d, the model %0d", what, wbc[WC_ALLOW], env.mem_sr.allow_cycles));
-    check(wbc[WC_HELD] == longint'(held_n), $sformatf(
-          "%s: WB_HELD %0d, the test held %0d victims", what, wbc[WC_HELD], held_n));
+    check(wbc[WC_HELD] >= longint'(held_n) && wbc[WC_HELD] <= longint'(held_n + held_extra),
+          $sformatf(
+          "%s: WB_HELD %0d, the test held %0d victims (%0d more may be)",
+          what,
+          wbc[WC_HELD],
+          held_n,
+          held_extra
+          ));
   endtask
 
   task drains();
@@ -116,6 +142,8 @@ class gib_test_wbatch_regs extends gib_test_wbatch_base;
     logic        [31:0] v;
     int                 idx;
     logic        [31:0] st;
+    longint             t0;
+    longint             t1;
     bank_b = env.cfg.num_banks - 1;
     lv     = (nv >= 2) ? 2 : 1;
     dirty_set(0, s0);
@@ -144,8 +172,8 @@ class gib_test_wbatch_regs extends gib_test_wbatch_base;
     // Level drain: LEVEL = 2 victims in bank 0 (one where the buffer has a single entry)
     reg_wr(R_WB_PARAM, {8'h0, 8'd16, 12'h0, 4'(lv)});
     wait_sr(20000, "level");
-    hold(0, s2);
-    if (lv > 1) hold(0, s3);
+    if (lv > 1) hold(0, s2);
+    evict(0, (lv > 1) ? s3 : s2, 1'b1);
     wait_write(la(0, (lv > 1) ? s3 : s2, 100), 0, 5000, idx);
     check(idx >= 0, "Level drain: held victims not written back");
     // Hold time drain
@@ -169,12 +197,21 @@ class gib_test_wbatch_regs extends gib_test_wbatch_base;
     dirty_set(0, s0);
     dirty_set(bank_b, s1);
     wait_sr(20000, "maintenance");
+    t0 = env.mem.cyc;
     hold(0, s0);
     env.cycles(100);
+    reg_rd(R_WB_STATUS, v);
+    check(v[0] && v[1] && v[2] && v[13:8] == 6'd1 && v[31:14] == 0 && v[7:3] == 0, $sformatf(
+          "WB_STATUS %08h with a victim held before the clean (ALLOW, ACTIVE, HOLD, HELD 1)", v));
+    check(mon_wb.writes_since(t0) == 0, "maintenance drain: a memory write before the clean");
+    t1 = env.mem.cyc;
     maint_range(OP_CLEAN, la(bank_b, s1, 100), la(bank_b, s1, 100), "clean of one dirty line", st);
     check_status(st, 1'b1, "clean of one dirty line");
-    wait_write(la(0, s0, 100), 0, 5000, idx);
-    check(idx >= 0, "maintenance drain: held victim not written back");
+    // DONE comes only after the held victim's and the clean's writebacks have their responses
+    idx = mon_wb.first_write(la(0, s0, 100), t1);
+    check(idx >= 0, "maintenance drain: held victim not written back at the clean's DONE");
+    idx = mon_wb.first_write(la(bank_b, s1, 100), t1);
+    check(idx >= 0, "maintenance drain: the cleaned line not written back at DONE");
     // every counter against the test's counts, after the last self-refresh ended
     reg_wr_chk(R_WB_CTRL, 32'h0, 32'h0);
     wait_mem_awake_idle(20000, "counter read");
