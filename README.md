@@ -633,6 +633,11 @@ Weaknesses found and left:
   holding victims keeps its clock gate open, `qactive` high and long-idle retention off until
   the drain (the hold time bounds it). The new logic is not synthesized; the eager clean puts
   the pseudo-LRU victim select into the maintenance path at T4.
+- Write-back batching: the victim buffer's held count does not leave out entries that cannot
+  be held (a maintenance writeback). A clean drains from its first cycle, so its writebacks are
+  never queued in HOLD, but a way shutdown's writeback queued while the batch holds would be
+  counted in `WB_HELD` and `WB_STATUS.HELD`, and the drain it forces counted in
+  `WB_DRAIN_FORCED` with nothing holdable held (found by reasoning; no test).
 - A waiting flit with write data still blocks its port's later flits in the request crossbar
   (line data is not queued per bank); under sustained overload of one bank the per-port queues
   only delay the block. A regulated partition's misses beyond its cap wait in the replay queue.
