@@ -4,9 +4,10 @@
 #   GIB_STA_ODB     result to time, in the flow's results folder (e.g. 1_synth.odb)
 #   GIB_STA_SDC     its constraints, same folder (e.g. 1_synth.sdc)
 #   GIB_STA_RC      none (before placement), placement, or extract (routed result)
-#   GIB_STA_REPORT  report file; one summary line per corner and check, the ten worst paths
-#                   (PATH lines: start, end, slack), the worst setup path per kept block (UNIT
-#                   lines), then the worst endpoints and paths in full
+#   GIB_STA_REPORT  report file; the port-delay check (PORTS line), the clocking and constraint
+#                   checks (CHECKS and CHECK lines), one summary line per corner and check, the
+#                   ten worst paths (PATH lines: start, end, slack), the worst setup path per
+#                   kept block (UNIT lines), then the worst endpoints and paths in full
 # Before placement the reset trees are one unbuffered net each, so the report also gives a
 # "data" view that leaves out paths from the reset synchronizers' outputs and the asynchronous
 # clear pins (timed in full from placement on, once the trees are buffered). The "all" view
@@ -126,7 +127,21 @@ proc worst_paths { view } {
   close $fh
 }
 
-# Every port other than the clocks must have a delay: count the ones check_setup finds without
+# Ports that are a clock's source (clk, pclk, clk_hint; the generated clocks on the gated clock
+# outputs of the power controller on its own), by name
+proc clock_ports { } {
+  set names {}
+  foreach clock_obj [all_clocks] {
+    foreach src [get_property $clock_obj sources] {
+      lappend names [get_full_name $src]
+    }
+  }
+  return $names
+}
+
+# Every port other than the clocks must have a delay: count the ones check_setup finds without.
+# An output that is a clock's source (a gated clock output) is a clock, not data: it has no
+# output delay and is not counted; a PORTS_CLOCK line names it.
 proc port_delays { } {
   sta::with_output_to_variable text {
     check_setup -verbose -no_input_delay -no_output_delay
@@ -134,13 +149,119 @@ proc port_delays { } {
   set no_in 0
   set no_out 0
   regexp {There (?:is|are) ([0-9]+) input ports? missing} $text -> no_in
-  regexp {There (?:is|are) ([0-9]+) output ports? missing} $text -> no_out
+  set clock_outputs {}
+  set section ""
+  foreach text_line [split $text "\n"] {
+    if { [regexp {^Warning: There (?:is|are) [0-9]+ output ports? missing} $text_line] } {
+      set section out
+    } elseif { [regexp {^Warning:} $text_line] } {
+      set section ""
+    } elseif { $section == "out" && [regexp {^\s+(\S+)\s*$} $text_line -> port_name] } {
+      if { [lsearch -exact [clock_ports] $port_name] >= 0 } {
+        lappend clock_outputs $port_name
+      } else {
+        incr no_out
+      }
+    }
+  }
+  # A listing that does not add up to the warning's count is counted whole (never a pass)
+  set no_out_all 0
+  regexp {There (?:is|are) ([0-9]+) output ports? missing} $text -> no_out_all
+  if { $no_out + [llength $clock_outputs] != $no_out_all } {
+    set no_out $no_out_all
+    set clock_outputs {}
+  }
   set fh [open $::report a]
   set line "PORTS inputs_without_delay=$no_in outputs_without_delay=$no_out"
   puts $fh $line
   puts $line
+  foreach port_name $clock_outputs {
+    puts $fh "PORTS_CLOCK output=$port_name (a clock source: no output delay)"
+  }
   if { $text != "" } {
     puts $fh $text
+  }
+  close $fh
+}
+
+# Clocking and constraint checks of check_setup, one CHECKS line with a count per kind and one
+# CHECK line per object, for the summary (which fails on any count other than 0, and on a
+# warning it cannot place): register and latch clock pins without a clock (unclocked), pins
+# with several clocks, endpoints without a constraint (a flop input with no clocked arrival, an
+# output without a clocked output delay), generated clocks without a clock at their source,
+# combinational loops. An output port that is a clock's source (the gated clock outputs of the
+# power controller on its own: generated clocks, no output delay) is a clock, not an
+# unconstrained endpoint; such ports are counted apart (exempt_clock_ports) and listed.
+proc setup_checks { } {
+  set clock_ports [clock_ports]
+  sta::with_output_to_variable text {
+    check_setup -verbose -no_clock -multiple_clock -unconstrained_endpoints \
+      -generated_clocks -loops
+  }
+  set kinds {
+    unclocked {unclocked register/latch pins?}
+    multiple_clock {register/latch pins? with multiple clocks}
+    unconstrained {unconstrained endpoints?}
+    generated_clock {generated clocks? that (?:is|are) not connected to a clock source}
+    loop {combinational loops? in the design}
+  }
+  foreach {kind pattern} $kinds {
+    set count($kind) 0
+    set objects($kind) {}
+  }
+  set exempt {}
+  set unparsed {}
+  set kind ""
+  foreach line [split $text "\n"] {
+    if { [string trim $line] == "" } {
+      continue
+    }
+    if { [regexp {^Warning: There (?:is|are) ([0-9]+) (.*)\.$} $line -> n what] } {
+      set kind ""
+      foreach {k pattern} $kinds {
+        if { [regexp "^$pattern\$" $what] } {
+          set kind $k
+        }
+      }
+      if { $kind == "" } {
+        lappend unparsed $line
+      } else {
+        incr count($kind) $n
+      }
+      continue
+    }
+    if { $kind != "" && [regexp {^\s+(\S.*)$} $line -> object] } {
+      if { $kind == "unconstrained" && [lsearch -exact $clock_ports $object] >= 0 } {
+        incr count($kind) -1
+        lappend exempt $object
+      } else {
+        lappend objects($kind) $object
+      }
+      continue
+    }
+    if { $kind == "loop" } {
+      continue
+    }
+    lappend unparsed $line
+  }
+  set fh [open $::report a]
+  set line "CHECKS"
+  foreach {kind pattern} $kinds {
+    append line " $kind=$count($kind)"
+  }
+  append line " exempt_clock_ports=[llength $exempt] unparsed=[llength $unparsed]"
+  puts $fh $line
+  puts $line
+  foreach {kind pattern} $kinds {
+    foreach object $objects($kind) {
+      puts $fh "CHECK kind=$kind object=$object"
+    }
+  }
+  foreach object $exempt {
+    puts $fh "CHECK kind=exempt_clock_port object=$object"
+  }
+  foreach item $unparsed {
+    puts $fh "CHECK kind=unparsed text=$item"
   }
   close $fh
 }
@@ -223,6 +344,7 @@ proc unit_paths { view } {
 }
 
 port_delays
+setup_checks
 macros
 summary all
 worst_paths all

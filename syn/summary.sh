@@ -5,6 +5,9 @@
 # per kept block and corner of a syn/sta_corners.tcl report; with a hierarchical report
 # (syn/syn.mk SYN_KEEP), the cells, flops, macros and area of each kept block (units of the
 # whole top with the parts of each bank, or a unit's own blocks) and of the top's own logic.
+# The clocking and constraint checks (CHECKS line) must all be 0, else it exits non-zero (after
+# the whole summary): no unclocked register or latch, no register with several clocks, no
+# unconstrained endpoint, no generated clock without its source clock, no combinational loop.
 # With "route" (a routed result): also the detailed router's violation count, the antenna check,
 # and a verdict; it exits non-zero unless the design is routed with no router violation and no
 # negative setup or hold slack at any corner (view "all", nothing left out).
@@ -168,6 +171,30 @@ echo "$ports"
 if ! echo "$ports" | grep -q 'inputs_without_delay=0 outputs_without_delay=0'; then
   echo "summary: ports without a delay (list in $sta)" >&2
   fail=1
+fi
+# Clocking and constraint checks (sta_corners.tcl CHECKS and CHECK lines): exactly one CHECKS
+# line with a count for every kind; any count other than 0 is a failure (an unclocked register,
+# an unconstrained endpoint, ...), and so is a check_setup warning the report could not place
+checks=$(grep '^CHECKS ' "$sta" || true)
+[ -n "$checks" ] || die "no clocking and constraint check (CHECKS line) in $sta"
+[ "$(echo "$checks" | wc -l)" -eq 1 ] || die "more than one CHECKS line in $sta"
+echo "$checks"
+check_fail=0
+for kind in unclocked multiple_clock unconstrained generated_clock loop unparsed; do
+  n=$(echo "$checks" | tr ' ' '\n' | sed -n "s/^$kind=//p")
+  [[ "$n" =~ ^[0-9]+$ ]] || die "no count of $kind in the CHECKS line of $sta"
+  [ "$n" -eq 0 ] || check_fail=1
+done
+grep -E '^CHECK kind=exempt_clock_port ' "$sta" \
+  | sed 's/^CHECK kind=exempt_clock_port object=/  clock output (no output delay): /' || true
+if [ "$check_fail" -ne 0 ]; then
+  echo "summary: clocking or constraint check failed (first 20 objects; all in $sta):" >&2
+  grep -E '^CHECK kind=' "$sta" | grep -v 'kind=exempt_clock_port' | head -n 20 \
+    | sed 's/^CHECK /  /' >&2
+  echo "checks: FAIL"
+  fail=1
+else
+  echo "checks: every register clocked, every endpoint constrained"
 fi
 # RAM macros by instance (sta_corners.tcl MACRO lines): per RAM wrapper instance, its macro
 # master and count, so that a wrapper's mapping can be checked against its shape
