@@ -436,9 +436,31 @@ scripts (``FLOW_HOME``) with the ASAP7 platform must be on the path.
 Timing constraints
 ------------------
 
-``syn/gib_l2c.sdc`` defines ``clk`` (2,000 ps) and ``pclk`` (10,000 ps) as asynchronous
-clock groups and puts an input and output delay of 30 % of the period on every port,
+``syn/gib_l2c.sdc`` defines ``clk`` (2,000 ps) and ``pclk`` (10,000 ps), from unrelated
+sources, and puts on every port a maximum input and output delay of 30 % of the period,
 relative to the clock of its interface (``pclk``: the APB signals and ``irq``; ``clk``:
 all others). The integrator's own constraints should keep at least the remaining 70 % of
 a period for the logic inside the block on every port. ``qreqn`` is asynchronous and
 synchronised inside; the constraint on it only bounds its wire delay.
+
+Minimum delays: every input has a minimum input delay of 30 ps (the fast-corner
+clock-to-Q of the smallest ASAP7 flop) and every output a minimum output delay of -50 ps
+(the block holds each output for 50 ps after the clock edge). The integrator's
+environment should change no input earlier than 30 ps after the edge at ``clk`` (or
+``pclk``), and may rely on outputs holding for 50 ps. The same budget is applied to every
+unit laid out on its own, so that a path from one unit's flop to another's is checked for
+hold in two halves that compose, with 20 ps for the skew between the units' clocks (a
+bank's clock passes through its clock gate).
+
+The ``clk``/``pclk`` crossings are not an asynchronous clock group: the first flop of each
+two-flop synchronizer has no setup or hold check (its input changes at any phase), and the
+two data words of the APB crossing (the request word into ``clk``, the answer word into
+``pclk``) are bounded to one period of the destination clock of data path, since the
+destination copies the word two destination edges after its synchronized request and the
+copy is coherent only if the word has settled. Every other path between the two clocks
+would be timed as a synchronous path; there is none.
+
+Units laid out on their own take the same file: the prefetcher's ``clk_hint`` (its hint
+table; ``clk`` at the top) is a second clock with ``clk``'s period and edges, timed
+synchronously with the prefetcher's ``clk``; the power controller's gated clock outputs
+``bank_gclk`` and ``pf_gclk`` are generated clocks of ``clk`` with no output delay.
