@@ -423,8 +423,11 @@ line per check and a summary, and fails if any check failed or could not run.
      - One unit on its own (smallest configuration unless ``CONFIG`` is given): synthesis
        and timing, or the whole layout flow with timing of the routed result. ``u`` is a
        unit (``bank``, ``port``, ``req_xbar``, ``rsp_xbar``, ``snp_xbar``, ``mem_if``,
-       ``prefetch``, ``regs``; ``snp_xbar`` has not been run through the flow yet) or a part of the bank (``tag_pipe``, ``data_array``, ``bank_post``,
-       ``mshr_file``, ``victim_buffer``, ``bank_rsp``, ``atomic_unit``).
+       ``prefetch``, ``regs``, ``maint_engine``, ``pwr_ctrl``; ``snp_xbar`` has not been run
+       through the flow yet) or a part of the bank (``tag_pipe``, ``data_array``,
+       ``bank_post``, ``mshr_file``, ``victim_buffer``, ``bank_rsp``, ``atomic_unit``).
+       The summary fails on a register without a clock, an endpoint without a constraint or
+       a port without a delay.
    * - ``make pnr``
      - The smallest configuration through the whole layout flow, with timing at both
        corners of the routed result.

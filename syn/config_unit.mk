@@ -1,10 +1,11 @@
 # OpenROAD-flow configuration of one unit of gib_l2c_top on its own, ASAP7: the layout of a
 # configuration past 40,000 cells is done unit by unit, each distinct unit once (index 0 of a
-# repeated one), from this one file and the same constraints (syn/gib_l2c.sdc; clk, and pclk
-# for regs).
+# repeated one), from this one file and the same constraints (syn/gib_l2c.sdc; clk, with pclk
+# for regs, clk_hint for prefetch, and pwr_ctrl's gated clock outputs as generated clocks).
 # Set by syn/syn.mk on the flow's command line:
-#   GIB_UNIT    bank, port, req_xbar, rsp_xbar, snp_xbar, mem_if, prefetch or regs (top module
-#               gib_<unit>),
+#   GIB_UNIT    bank, port, req_xbar, rsp_xbar, snp_xbar, mem_if, prefetch, regs,
+#               maint_engine (maintenance engine) or pwr_ctrl (power and quiesce controller)
+#               (top module gib_<unit>),
 #               or a part of the bank (architecture, section 5): tag_pipe (tag pipeline with the
 #               tag and pseudo-LRU arrays), data_array (data array and SECDED), bank_post (the
 #               D1-D2 data stages), mshr_file, victim_buffer, bank_rsp (response buffers),
@@ -13,10 +14,10 @@
 # The unit's CONFIG parameter is that name; BANK_INDEX and PORT_INDEX keep their default 0 (a
 # part of the bank is that of bank 0). The interface ports of a unit become flat ports of the
 # netlist (slang --allow-toplevel-iface-ports), timed like every other port by the constraints.
-# The top's own logic (reset synchronizers, cycle counter, Q-channel synchronizer, tie-offs) is
-# a few hundred cells; it is timed with the whole top by make synth.
+# The top's own logic (reset synchronizers, cycle counter, wiring and tie-offs) is a few hundred
+# cells in no unit; it is timed with the whole top by make synth (and make pnr's synthesis).
 
-GIB_UNITS := bank port req_xbar rsp_xbar snp_xbar mem_if prefetch regs \
+GIB_UNITS := bank port req_xbar rsp_xbar snp_xbar mem_if prefetch regs maint_engine pwr_ctrl \
              tag_pipe data_array bank_post mshr_file victim_buffer bank_rsp atomic_unit
 
 ifeq ($(filter $(GIB_UNIT),$(GIB_UNITS)),)

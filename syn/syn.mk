@@ -18,7 +18,10 @@
 #   make pnr-whole            The whole top of that configuration through the flow, whatever its
 #                             size.
 #   make pnr-units            Each unit of SYN_UNITS once, one after the other (one layout at a
-#                             time): make pnr-unit UNIT=<unit>; fails if any unit fails.
+#                             time): make pnr-unit UNIT=<unit>; fails if any unit fails, or
+#                             before any layout if an instance of the top is in no unit (the
+#                             top's elaborated design); the last lines name each unit with its
+#                             instances in the top.
 #   make synth-unit UNIT=u [CONFIG=name]  Synthesis and timing of one unit (gib_<u>) on its own,
 #                             from syn/config_unit.mk and the same constraints (default
 #                             configuration: the smallest); u is a unit of SYN_UNITS or a part
@@ -54,7 +57,12 @@
 
 SYN_CONFIGS     := datacenter_nvme dramless_client
 SYN_PNR_CONFIG  := dramless_client
-SYN_UNITS       := bank port req_xbar rsp_xbar snp_xbar mem_if prefetch regs
+# The units of gib_l2c_top (architecture, section 3), one module each: every unit instance of
+# the top is one of these (the bank is laid out as its parts, below); the top's own logic
+# (reset synchronizers, cycle counter, wiring) belongs to no unit and is timed with the whole
+# top by make synth.
+SYN_UNITS       := bank port req_xbar rsp_xbar snp_xbar mem_if prefetch regs maint_engine \
+                   pwr_ctrl
 # The bank's parts (architecture, section 5: the bank is laid out as its parts), each a module
 # under gib_bank: tag pipeline with the tag and pseudo-LRU arrays, data array and SECDED, the
 # D1-D2 data stages, MSHR file, victim buffer, response buffers, atomics and exclusives unit.
@@ -167,14 +175,37 @@ pnr-whole: syn-check
 	$(call SYN_SYNTH_STEPS,$(SYN_PNR_CONFIG))
 	$(call SYN_LAYOUT_STEPS,$(SYN_PNR_CONFIG))
 
+# Every instance one level under the top must be a unit of SYN_UNITS or the top's own glue
+# (SYN_GLUE: its reset synchronizers), read from the top's elaborated design; pnr-units stops
+# before any layout if one is neither, and its last line names each unit with its instances.
+SYN_GLUE        := reset_sync
+SYN_TOP_RTLIL    = $(call SYN_RESULTS,$(SYN_PNR_CONFIG))/1_1_yosys_canonicalize.rtlil
+SYN_TOP_INSTS    = syn/keep_modules.sh "" $(SYN_TOP_RTLIL) gib_l2c_top \
+                   | sed -E 's/^gib_([a-z0-9_]+)[$$]gib_l2c_top[.](.*)$$/\1 \2/'
+
 pnr-units: syn-check
+	@mkdir -p $(call SYN_WORK,$(SYN_PNR_CONFIG))
+	$(call SYN_ORFS,$(SYN_PNR_CONFIG)) $(SYN_TOP_RTLIL)
+	@insts=$$($(SYN_TOP_INSTS)) || exit 1; \
+	[ -n "$$insts" ] || { echo "syn: no unit instances in $(SYN_TOP_RTLIL)" >&2; exit 1; }; \
+	bad=$$(echo "$$insts" | awk -v ok="$(SYN_UNITS) $(SYN_GLUE)" \
+	  'BEGIN { n = split(ok, u, " "); for (i = 1; i <= n; i++) known[u[i]] = 1 } \
+	   !($$1 in known) { print $$2 " (gib_" $$1 ")" }'); \
+	if [ -n "$$bad" ]; then \
+	  echo "syn: instance(s) of the top in no unit of SYN_UNITS (syn/syn.mk):" $$bad >&2; \
+	  exit 1; fi
 	@failed=""; \
 	for u in $(SYN_UNITS); do \
 	  $(MAKE) --no-print-directory pnr-unit UNIT=$$u CONFIG=$(SYN_PNR_CONFIG) || \
 	    failed="$$failed $$u"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "syn: layout failed for unit(s):$$failed" >&2; exit 1; fi; \
-	echo "syn: every unit of $(SYN_PNR_CONFIG) laid out: $(SYN_UNITS)"
+	echo "syn: every unit of $(SYN_PNR_CONFIG) laid out (unit: instances of the top):"; \
+	$(SYN_TOP_INSTS) | awk '{ i[$$1] = i[$$1] " " $$2 } \
+	  END { n = split("$(SYN_UNITS)", u, " "); \
+	        for (k = 1; k <= n; k++) printf "  %-14s%s\n", u[k], i[u[k]] }'; \
+	echo "  the top's own logic ($(SYN_GLUE), cycle counter, wiring): timed with the whole top" \
+	  "by make synth and this target's synthesis"
 
 synth-unit: syn-unit-check
 	$(call SYN_SYNTH_STEPS,$(SYN_UNIT_CONFIG):$(UNIT))
