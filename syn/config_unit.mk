@@ -42,3 +42,10 @@ export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
 ifneq ($(filter $(GIB_UNIT),req_xbar rsp_xbar snp_xbar victim_buffer),)
   export CORE_UTILIZATION = 18
 endif
+# The power controller watches every bank's request and maintenance interfaces and the prefetch
+# events, whole (their monitor modports), so in the smallest configuration it has 2,888 pins for
+# about 600 cells (78 um2): its die needs a perimeter of at least 277 um, a core of about
+# 5,000 um2, which 1.5% utilization gives.
+ifeq ($(GIB_UNIT),pwr_ctrl)
+  export CORE_UTILIZATION = 1.5
+endif
