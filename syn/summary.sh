@@ -189,7 +189,7 @@ grep -E '^CHECK kind=exempt_clock_port ' "$sta" \
   | sed 's/^CHECK kind=exempt_clock_port object=/  clock output (no output delay): /' || true
 if [ "$check_fail" -ne 0 ]; then
   echo "summary: clocking or constraint check failed (first 20 objects; all in $sta):" >&2
-  grep -E '^CHECK kind=' "$sta" | grep -v 'kind=exempt_clock_port' | head -n 20 \
+  grep -E '^CHECK kind=' "$sta" | grep -v 'kind=exempt_clock_port' | awk 'NR <= 20' \
     | sed 's/^CHECK /  /' >&2
   echo "checks: FAIL"
   fail=1
