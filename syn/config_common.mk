@@ -67,8 +67,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Hold repair margin (ps) after clock tree synthesis and global routing: they repair with
 # estimated parasitics, and the extracted routed result times some short paths later than the
 # estimate (the maintenance engine: 9 input-to-flop paths repaired to 0 ps came out at -13 ps at
-# the slow corner), so the repair aims 25 ps above 0. Floorplan repair takes no margin.
-export HOLD_SLACK_MARGIN = 25
+# the slow corner), so the repair aims 15 ps above 0. Not more: the response crossbar's 551
+# feed-through bits (hold slack about 17 ps after placement) would each take buffers, past the
+# repair's limit of buffers (a fifth of the cells). Floorplan repair takes no margin.
+export HOLD_SLACK_MARGIN = 15
 
 # Floorplan and placement around the macros
 export MACRO_PLACE_HALO  = 2 2
