@@ -452,8 +452,10 @@ clock-to-Q of the smallest ASAP7 flop) and every output a minimum output delay o
 environment should change no input earlier than 30 ps after the edge at ``clk`` (or
 ``pclk``), and may rely on outputs holding for 50 ps. The same budget is applied to every
 unit laid out on its own, so that a path from one unit's flop to another's is checked for
-hold in two halves that compose, with 20 ps for the skew between the units' clocks (a
-bank's clock passes through its clock gate).
+hold in two halves that compose, with 20 ps for the skew between the units' registers'
+clocks (a bank's clock passes through its clock gate). A unit's port delays count from the
+clock at its registers (the clock pin of one of them), since the block's clock tree clocks
+every unit's registers at the same time; the top's count from its clock ports.
 
 The ``clk``/``pclk`` crossings are not an asynchronous clock group: the first flop of each
 two-flop synchronizer has no setup or hold check (its input changes at any phase), and the

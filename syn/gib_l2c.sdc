@@ -24,19 +24,19 @@ set io_fraction 0.30
 
 # Hold budget between units. The block is laid out unit by unit, so a path from a flop of
 # unit A to a flop of unit B is checked in two halves, each against the clock edge at the
-# unit's own clock port:
+# unit's own registers (see gib_ref_pin below):
 #   B's inputs: -min io_in_min_ps, the earliest a neighbour's flop output changes after the
 #     edge: the clock-to-Q of the smallest ASAP7 flop (DFFHQNx1, RVT) at the fast corner is
 #     32 to 34 ps at the smallest input slew and load of its table, and more with any load.
 #     B's hold check then covers its own input logic up to its flops.
 #   A's outputs: -min -io_out_hold_ps, so that A keeps every output unchanged until
-#     io_out_hold_ps after the edge (its own clock tree, clock-to-Q and output logic).
+#     io_out_hold_ps after the edge (its clock-to-Q and output logic).
 # They compose: the arrival at B's flop is A's output time (at least io_out_hold_ps), plus
 # the wire between the units, plus B's input logic (which B's check took from
 # io_in_min_ps). Since io_out_hold_ps >= io_in_min_ps + io_skew_ps, B's check holds with
-# io_skew_ps to spare for the skew between the two units' clock ports at the top: a bank's
-# clock comes through the power controller's clock gate (ICGx1, about 6 to 15 ps at the
-# fast corner), the other units' clock straight from clk. The same figures hold on every
+# io_skew_ps to spare for the skew between the two units' registers' clocks at the top: a
+# bank's clock comes through the power controller's clock gate (ICGx1, about 6 to 15 ps at
+# the fast corner), the other units' clock straight from clk. The same figures hold on every
 # clock (the APB and the hint channel's ports too): they are cell delays, not periods.
 set io_in_min_ps 30
 set io_skew_ps 20
@@ -113,16 +113,50 @@ foreach port [all_outputs] {
   }
 }
 
+# Reference of the port delays of a unit laid out on its own: the clock pin of one of its
+# registers of that clock (the first by name, a name without brackets if there is one). At
+# the top the clock tree brings the clock to every unit's registers at the same time (within
+# io_skew_ps), so a neighbour's flops are clocked when this unit's are: a port's delays count
+# from the clock at this unit's registers, not at its clock port, and after clock tree
+# synthesis the unit's own insertion delay is on both sides of each port check (an input that
+# counted from the clock port would have to be delayed by the whole insertion delay for hold,
+# the neighbour's own insertion delay left out). Before clock tree synthesis (ideal clocks)
+# the reference adds nothing. The whole top's ports count from its clock ports.
+set is_unit [expr { ![string equal [current_design] gib_l2c_top] }]
+proc gib_ref_pin { clock } {
+  if { !$::is_unit } {
+    return {}
+  }
+  set plain {}
+  set any {}
+  foreach pin [all_registers -clock_pins -clock [get_clocks $clock]] {
+    set name [get_full_name $pin]
+    lappend any $name
+    if { [string first {[} $name] < 0 } {
+      lappend plain $name
+    }
+  }
+  set names [lsort [expr { [llength $plain] > 0 ? $plain : $any }]]
+  if { [llength $names] == 0 } {
+    return {}
+  }
+  return [get_pins [lindex $names 0]]
+}
+
 # Maximum and minimum delay of each port group relative to its clock
 proc gib_io_delays { clock period inputs outputs } {
   set io_delay [expr { $period * $::io_fraction }]
+  set ref [gib_ref_pin $clock]
+  set ref_args [expr { [llength $ref] > 0 ? [list -reference_pin $ref] : {} }]
   if { [llength $inputs] > 0 } {
-    set_input_delay -max $io_delay -clock [get_clocks $clock] $inputs
-    set_input_delay -min $::io_in_min_ps -clock [get_clocks $clock] $inputs
+    set_input_delay -max $io_delay -clock [get_clocks $clock] {*}$ref_args $inputs
+    set_input_delay -min $::io_in_min_ps -clock [get_clocks $clock] {*}$ref_args -add_delay \
+      $inputs
   }
   if { [llength $outputs] > 0 } {
-    set_output_delay -max $io_delay -clock [get_clocks $clock] $outputs
-    set_output_delay -min [expr { -$::io_out_hold_ps }] -clock [get_clocks $clock] $outputs
+    set_output_delay -max $io_delay -clock [get_clocks $clock] {*}$ref_args $outputs
+    set_output_delay -min [expr { -$::io_out_hold_ps }] -clock [get_clocks $clock] \
+      {*}$ref_args -add_delay $outputs
   }
 }
 
