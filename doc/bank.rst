@@ -192,9 +192,9 @@ Pipeline and latency
        slot; a fill's merged line into the fill response buffer; write staged.
    * - *k* + 6
      - out
-     - ``rd_ret_o.valid`` with the first half a read hit returns, from the read output
-       queue; half 1 of a read that spans both halves follows in *k* + 7. D3: a staged
-       write is written into the data RAM.
+     - ``rd_ret_o.valid`` with the first half a read hit returns (the half of its first
+       beat), from the read output queue; the other half of a read that spans both halves
+       follows in *k* + 7. D3: a staged write is written into the data RAM.
 
 A read hit therefore takes six cycles from ``req_i.valid`` to its first half on
 ``rd_ret_o``, the bank's share of the ten-cycle read-hit budget of :doc:`architecture`
@@ -305,8 +305,8 @@ pending MSHR):
      - ``ACT_RESP``: SLVERR (on the read return too, data zero, for Load, Swap and
        Compare); or ``WAIT_RSP``.
    * - read or exclusive read (either read-allocate hint, not a refetch, not in a
-       cache-as-RAM window) that misses in the tags, its line in a victim entry whose line is
-       written (queued or sent)
+       cache-as-RAM window, not a tracking read of the snoop filter) that misses in the tags,
+       its line in a victim entry whose line is written (queued or sent)
      - ``ACT_VB_READ`` (``hr``) with hit read buffer room, else ``WAIT_RSP``: answered from
        the entry's line, without waiting for its write response and without a memory read
        (`Victim buffer`_, Served reads).
@@ -392,7 +392,10 @@ records it in the unit's fetch table. An ``ACT_ATOMIC`` that replays here (per-l
 releases its lock (``t4_cancel``). The monitor is updated from the final action: an
 exclusive read that reads the line (hit, merge, allocation) arms its {port, ID}; a performed
 write (hit write, merge, allocation, full-line write) or an atomic disarms the line, keeping
-the writer's own entry except for an exclusive write.
+the writer's own entry except for an exclusive write; a maintenance invalidate pass disarms
+the line of every way it makes invalid (its line rebuilt from the stored tag, the set and
+the bank). The monitor's arms go to the other banks on ``excl_arm_o``, whose monitors
+clear their entries of the pair (:doc:`atomic`, Exclusive monitor).
 
 **Execution.** In the same cycle T4 writes the tags (invalidations; dirty bit of a write
 hit, of an atomic other than AtomicCompare, and of a matching AtomicCompare's dirty step
@@ -663,6 +666,9 @@ the line stays valid with dirty = 0 and the entry's data), clear for an eviction
 clean-invalidate. The lookup's match gives T3
 the matching entry's bit (``vc_kept``): a read or exclusive read that hits the line goes
 ahead as a read hit (:doc:`maint`, Victim buffer), a prefetch is dropped on the hit; a
+tracking read of the snoop filter waits for the write response (``WAIT_VB``), so that no L1
+holds a line while its clean's writeback is outstanding (a snoop could otherwise bring dirty
+data into the line and an eviction give it a second victim entry); a
 write, an atomic, an exclusive write, a refetch and any other miss of the line still wait for
 the write response (``WAIT_VB``), so no newer copy reaches memory ahead of the older one and
 no memory read of the line passes the writeback; a read that misses in the tags is served
@@ -691,7 +697,10 @@ RAM one cycle later at the earliest, so the first half is offered in *k* + 8 on 
 two cycles after a read hit's (the line is read from the RAM instead of going straight into the
 read output queue); at the top level at most the read-hit target plus two, 12 cycles from the
 AR handshake (``top_wbatch_serve``). A write, an atomic, an exclusive write, a refetch, a
-prefetch (dropped) and a maintenance line step still wait for the write response.
+prefetch (dropped), a maintenance line step and a tracking read of the snoop filter still
+wait for the write response: a tracking read's answer must take a grant and make the L1 a
+holder in the directory (:doc:`snoop`, Decisions at T3), which an answer from the entry
+would not, so it misses after the write response and is fetched.
 
 **Decision (served reads answer only).** A served read installs nothing, whatever its
 read-allocate hint (a read with the hint clear, ReadOnce-like, is served the same way): the
@@ -714,7 +723,12 @@ Eager write-back (``gib_bank_eager``, :doc:`wbatch`, Eager write-back) offers cl
 passes for recently allocated sets at the maintenance step priority, only when no
 maintenance operation is held or offered and no new request or prefetch waits; T4 narrows
 the covered way of such a pass to the pseudo-LRU victim (``mt_eager``), and the pass's
-outcome is withheld from the step unit.
+outcome is withheld from the step unit. An idle bank's clock gate decides from the bank's
+registered idle of the cycle before (:doc:`power`, Idle counter and gate enable), so the
+unit's ``wake`` output (``eager_ok`` AND a pass due, that is a set listed and the interval
+counter run out, an AND of two registers; the bank's ``eager_wake``) is a direct wake cause
+of the bank's gate: while a pass may be offered the gate is open, and the edge that takes
+the offer at T1 is delivered.
 
 Response buffers
 ----------------
@@ -754,9 +768,15 @@ pass writes at most one line).
 **Read output queue.** Four half lines in flops (a header of port, slot, half, ``last`` and
 two responses, and 256 data bits each), in front of ``rd_ret_o``. A line enters as the halves
 its request's byte range touches (:doc:`interfaces`, Read return, Decision (halves
-returned)): one entry for a read inside one half, two (half 0, then half 1) for a read
-that spans both. The hit read buffer's headers and the fill targets (``mshr_tgt_t.halves``,
-set at the MSHR allocation or merge from the flit) carry the halves. ``rd_ret_o.valid`` and
+returned)): one entry for a read inside one half, two for a read that spans both, the half
+that holds the request's first beat first (the flit's ``first_half``) and the other half
+second, marked ``last``. For every read but a WRAP burst that starts in half 1 that is half
+0, then half 1; a WRAP burst whose container is the whole line and whose first beat is at
+offset 32 or 48 lands half 1 first, so its first beat is offered in the same cycle as any
+other read's and the port starts the burst at once (:doc:`port`: the reorder buffer waits
+for the half of the first beat, whichever half arrives first). The hit read buffer's headers
+and the fill targets (``mshr_tgt_t.halves`` and ``mshr_tgt_t.first``, set at the MSHR
+allocation or merge from the flit) carry the halves and their order. ``rd_ret_o.valid`` and
 its header come from a head register, its data from the head entry, with no logic but the
 entry select, and ``rd_ret_o.ready`` only advances the head pointer. At most one line
 enters the queue a cycle, chosen from registered state and the cycle's D2 push only:
@@ -824,7 +844,7 @@ count suspect. ``pwr.idle`` is registered and high only with both input
 queues, the pipeline, the post stages and scrub queue, the replay queue, the MSHRs, the
 fill queue, the victim buffer, the write data buffer, the response buffers (hit read, hit
 write, fill response), the event queues and the atomics unit (lock entries, fetch table,
-ALU) empty and the tag sweep done.
+ALU) empty, no exclusive monitor arm event on ``excl_arm_o`` and the tag sweep done.
 
 Maintenance step unit
 ---------------------
@@ -911,9 +931,11 @@ The bank implements :doc:`lockdown` as follows (the rules themselves are there):
   locked ways, the lockdown set (locked, on, no window line) for a lockdown fill or a fetch
   and lock, or the invalid locked ways on for ``ACT_CAR_FILL``, which becomes
   ``ACT_LOCK_ERR`` when none is free. ``ACT_CAR_FILL`` installs the tag valid and dirty and
-  stages the zero line (write bytes merged) at D2; an atomic's zero-fill replays the atomic
-  (``WAIT_NONE``) without a response. Maintenance passes leave locked or window ways out of
-  their covered ways by operation and ``mt_incl``; a fetch and lock step allocates an MSHR
+  stages the zero line (write bytes merged) at D2; an atomic's or a tracking read's
+  zero-fill replays the request (``WAIT_NONE``) without a response (the tracking read is
+  then answered by its hit under a grant, :doc:`snoop`, Decisions at T3). Maintenance
+  passes leave locked or window ways out of their covered ways by operation and
+  ``mt_incl``; a fetch and lock step allocates an MSHR
   without target (request op ``OP_LOCK_FETCH``, set by T1 for every step pass, with the
   no-prefetch hint so its fill does not train) and reports ``again`` and ``fetch`` to the
   step unit, which waits for that MSHR's release and issues the step once more
@@ -1021,20 +1043,31 @@ Snoop filter in the tag pipeline
   and the hit way's directory entry: ``ACT_SNOOP`` with its targets and kind; WriteBack or
   WriteClean not from the unique holder, and every Evict, ``ACT_RESP`` (OKAY, write data
   entry freed at D2, nothing written; an Evict hit sets ``sset`` for its directory write); a
-  tracking read hit is a read hit with ``grant`` and ``sset``; a tracking read miss waits for
-  a pending MSHR of its line (never merges) or allocates (``ACT_ALLOC``).
+  tracking read hit is a read hit with ``grant`` and ``sset``; a tracking read miss is never
+  served from a victim entry (it waits, ``WAIT_VB``), is answered ``ACT_RESP`` with the
+  response of the failed fill it waited for (``fill_resp`` of the replayed pass: SLVERR or
+  DECERR on each half, data zero), waits for a pending MSHR of its line (never merges),
+  zero-fills in a cache-as-RAM window (``ACT_CAR_FILL``) or allocates (``ACT_ALLOC``).
 - **T4** (``gib_tag_exec``): ``ACT_SNOOP`` takes an entry and replays ``WAIT_SNP`` on it, or
   ``WAIT_SNP_ANY``; a grant takes an entry (else ``WAIT_SNP_ANY``, the hit is withdrawn
   before its data read); a tracking read's allocation has no MSHR target and installs
   whatever its read-allocate hint, and the read replays ``WAIT_MSHR`` on it like an
-  atomic's fetch. Victim selection leaves out the entries' ways and prefers ways with no
-  holder; a miss or full-line write whose victim is held takes an entry for a CleanInvalid
-  to its holders (``SNP_BACKINV``) and replays ``WAIT_SNP``. A maintenance pass whose covered
-  ways include a held or entry-locked way does not act: it back-invalidates the lowest held
-  unlocked one (if an entry is free) and is retried by the step unit; a fetch and lock whose
-  victim is held does the same. An eager clean only takes an unheld, unlocked way.
+  atomic's fetch; a tracking read's zero-fill installs the zero line and replays the read
+  (``WAIT_NONE``) without an answer, like an atomic's. Victim selection leaves out the
+  entries' ways and prefers ways with no holder; a miss or full-line write whose victim is
+  held takes an entry for a CleanInvalid to its holders (``SNP_BACKINV``) and replays
+  ``WAIT_SNP``. A maintenance pass whose covered ways include a held or entry-locked way does
+  not act: it back-invalidates the lowest held unlocked one (if an entry is free) and is
+  retried by the step unit; a fetch and lock whose victim is held does the same. An eager
+  clean only takes an unheld, unlocked way.
 - **Replay queue**: an entry written by a request that took a snoop entry keeps a flag
-  (``snooped`` in the pass) so that its later pass is not counted as filtered.
+  (``snooped`` in the pass) so that its later pass is not counted as filtered. An entry of a
+  tracking read waiting for the fill of its line (``wr_trk``: its fetch, or ``WAIT_MSHR`` on
+  a pending MSHR found at T3) is marked with the fill's response when that fill's T4
+  releases the MSHR with an error (``mshr_fail`` beside ``mshr_release``; for an entry
+  written by a read that found the MSHR pending, the release of this or the previous cycle,
+  as its T3 saw the MSHR valid one cycle before); the mark is kept while the entry replays
+  again and leaves with the entry (``out_fresp``, into ``op_t.fill_resp`` at T1).
   ``WAIT_SNP`` clears on the entry's ``wake`` pulse (this cycle or the one before) or when
   the entry is not in use (an entry allocated in this cycle counts as in use);
   ``WAIT_SNP_ANY`` when an entry is free or freed.
@@ -1059,8 +1092,8 @@ Limitations
   ``rd_ret_o`` and not taken; under long port backpressure a writeback is delayed (fills
   never wait for the victim buffer).
 - Snoop filter: see :doc:`snoop`, Bank implementation, for what the bank does not do (a
-  refetch or tag parity invalidation of a held line, a tracking read whose fill fails, a
-  maintenance pass spinning while it waits for a back-invalidation).
+  refetch or tag parity invalidation of a held line, a maintenance pass spinning while it
+  waits for a back-invalidation).
 - A served read's pin keeps its victim entry from being allocated again after the write
   response until the hit read buffer has read the line; under long port backpressure a miss
   whose dirty victim needs that entry replays meanwhile (``WAIT_VB_ANY``; fills never wait).
@@ -1081,7 +1114,7 @@ Figures and how they are checked
 
    * - Figure
      - Checked by
-   * - Read hit: six cycles from ``req_i.valid`` to half 0 on ``rd_ret_o`` (the bank's
+   * - Read hit: six cycles from ``req_i.valid`` to its first half on ``rd_ret_o`` (the bank's
        share of at most ten cycles from AR handshake to first R beat)
      - ``bank_hit`` (bank testbench) and ``top_perf_hit_latency`` (top level, idle cache,
        against the ten-cycle target)

@@ -56,7 +56,7 @@ Interface summary
      - port (``src``)
      - request crossbar (``dst``)
      - valid/ready
-     - ``line_req_t`` (675 bits)
+     - ``line_req_t`` (684 bits with ``line_wdata_t``)
    * - ``gib_bank_req_if``
      - request crossbar (``xbar``)
      - bank (``bank``)
@@ -137,6 +137,11 @@ Interface summary
      - register block (``dst``)
      - pulses
      - ``bank_perf_t`` (21 bits)
+   * - ``gib_excl_arm_if``
+     - bank (``src``)
+     - every other bank (``dst``), power controller (``mon``)
+     - valid only
+     - valid, port, axi_id (12 bits)
 
 Every interface also has a ``mon`` modport with all signals as inputs, for checkers, the
 power controller's wake logic and testbench monitors.
@@ -194,13 +199,13 @@ stable until taken.
 **Decision (write data beside the header).** ``wdata`` is meaningful, and taken in the same
 transfer as the header, exactly when ``gib_pkg::op_has_wdata(flit.op)``: ``OP_WRITE``,
 ``OP_EXCL_WRITE`` and ``OP_ATOMIC``. For every other operation it is don't-care and the
-crossbar neither stores nor forwards it as data. The header stays small (103 bits) so that
+crossbar neither stores nor forwards it as data. The header stays small (108 bits) so that
 the queues, pipeline registers and replay entries behind the bank's entry carry only the
 header and a write data buffer index; the 576 bits of a line's write data cross the
 request crossbar once, through one register stage per bank (:doc:`xbar`), into the bank's
 write data buffer.
 
-.. list-table:: ``line_req_t`` (103 bits, first field most significant)
+.. list-table:: ``line_req_t`` (108 bits, first field most significant)
    :header-rows: 1
    :widths: 16 7 77
 
@@ -238,6 +243,13 @@ write data buffer.
      - 6
      - Last byte of the access inside this line; ``byte_first <= byte_last``. For a WRAP
        burst that wraps inside one line the range covers the whole wrap container.
+   * - ``first_half``
+     - 1
+     - Reads: the half of the line (0: bytes 0-31, 1: bytes 32-63) that holds the first
+       beat of the burst in this line. A read return of both halves sends that half first
+       (Read return, Decision (halves returned)). It differs from ``byte_first``'s half
+       only for a WRAP burst inside one line whose first beat is in half 1; 0 for other
+       operations.
    * - ``size``
      - 3
      - ``AxSIZE`` for reads, writes and exclusives. For atomics: log2 of the outbound
@@ -395,9 +407,9 @@ accesses) are monitored per bank with a granule of one line.
   the AXI rules for exclusive accesses (total size a power of two of at most 128 bytes,
   address aligned to it, at most 16 beats). The bank performs it as a read (hit or
   miss), arms the monitor entry of ``(port, axi_id)`` with ``line_addr`` when the data
-  is returned, and returns ``RESP_EXOKAY`` in every 128-bit response of the return. If an
-  uncorrectable error or a memory error affects the return, the entry is not armed and
-  the affected responses are SLVERR (DECERR from memory stays DECERR), the others OKAY.
+  is returned, and returns ``RESP_EXOKAY`` in every 128-bit response of the return. The
+  entry is armed whatever the data outcome; the affected responses are SLVERR (DECERR
+  from memory stays DECERR), the others EXOKAY.
 - ``OP_EXCL_WRITE``: an AW with ``AWLOCK`` = 1, ``AWATOP`` = 0, under the same size rules.
   In the pass that performs or merges the write (T3), the bank checks for an armed entry
   of ``(port, axi_id)`` with ``line_addr``. Armed: the write is performed as an ordinary
@@ -419,12 +431,27 @@ axi_id)`` is armed with its line (64-byte granule; address, size and length are 
 compared). A write that updates the line from another ``(port, axi_id)`` (``OP_WRITE``, a
 successful ``OP_EXCL_WRITE``, any performed ``OP_ATOMIC``) disarms that line's entries;
 the writer's own entry stays armed, except that a successful exclusive write disarms every
-entry of the line, its own included. A maintenance invalidate of the line disarms every
-entry of the line. Evictions, cleans, clean-invalidates and reads do not disarm. Reset
-clears the monitor. Entries of one ``(port, axi_id)`` in different banks are independent:
-a master that pairs an exclusive write with an older exclusive read of the same ID in
-another bank may see it succeed; the exclusive pair of a processor's load-exclusive and
-store-exclusive always uses the most recent address.
+entry of the line, its own included. An update pass that writes an L1's dirty data into
+the line (snoop filter) disarms every entry of the line. A maintenance invalidate (which
+may discard data: by address range, by set and way, whole cache) disarms every entry of
+each line it makes invalid; for passes by set and way and for the whole cache the line is
+rebuilt from the way's stored tag, the set and the bank. Evictions, cleans, clean-invalidates (the way
+shutdown's included: they write dirty data back and discard none) and reads do not disarm.
+Reset clears the monitor. One ``(port, axi_id)`` holds one reservation in the whole cache
+(AMBA AXI Protocol Specification, section A7.2: the monitor monitors one address per
+transaction ID): when an exclusive read arms the pair in its home bank (T4 in cycle *c*),
+that bank sends the pair on its ``gib_excl_arm_if`` in cycle *c* + 1, and every other bank
+clears its entry of the pair at the edge that ends cycle *c* + 1, so an exclusive write to
+the older address then fails (OKAY, nothing written). A bank that armed the same pair itself
+in cycle *c* + 1 keeps its entry (its arm is the later one); of two arms of one pair in one
+cycle in two banks, the bank with the higher index keeps its entry. Ordering guarantee:
+every lookup at T3 from cycle *c* + 2 on, in any bank, sees the clear; a request accepted by
+a port (AR or AW handshake) after cycle *c* reaches T3 in cycle *c* + 5 at the earliest (a
+port output register and the crossbar's before T1, then T1 and T2), so it is checked against
+the moved reservation; an exclusive write issued after the exclusive read's response (which
+leaves the bank after T4) is always such a request. Requests accepted in or before cycle *c*
+are concurrent with the exclusive read (AXI orders no read against a write of the same ID);
+they may see the reservation before or after the move.
 
 Bank request: ``gib_bank_req_if``
 ---------------------------------
@@ -495,8 +522,8 @@ Read return: ``gib_rd_ret_if``
      - 0: bytes 0-31 of the line; 1: bytes 32-63.
    * - ``last``
      - 1
-     - 1: no further transfer of this line follows (the only transfer, or half 1 after
-       half 0).
+     - 1: no further transfer of this line follows (the only transfer, or the second of
+       two).
    * - ``resp``
      - 2 x 2
      - ``resp[0]`` for bytes 0-15 of the half, ``resp[1]`` for bytes 16-31; each
@@ -512,14 +539,17 @@ Read return: ``gib_rd_ret_if``
   >= 32. A beat is at most 32 bytes wide and aligned inside the line, so it never straddles
   the halves, and every beat of the line request lies in these halves (for FIXED bursts,
   WRAP containers inside a line and atomics as well: their ranges hold every beat's
-  bytes). The bank sends exactly these (one transfer, or half 0 then half 1 with no other
-  return of the same bank between them, the last marked ``last``), and the port expects
+  bytes). The bank sends exactly these (one transfer, or both: the half of ``first_half``
+  first, then the other, with no other return of the same bank between them, the last
+  marked ``last``), and the port expects
   exactly these: a half that is not returned counts as arrived at slot allocation. So a
   single-beat read, or any read inside one half, takes one 256-bit transfer and a bank
   returns such read hits at one a cycle; the architecture's two transfers per line are the
   whole-line case. For a hit, the first transfer is valid in cycle *k* + 6 after
-  ``req_i.valid`` in cycle *k*, from the bank's output queue, and a second (half 1) in
-  cycle *k* + 7 at the latest when the crossbar takes the first at once.
+  ``req_i.valid`` in cycle *k*, from the bank's output queue, and a second (the other half)
+  in cycle *k* + 7 at the latest when the crossbar takes the first at once. The first
+  transfer holds the burst's first beat, so the port starts R from it for every burst
+  shape.
 - Bank to crossbar: the crossbar's ``ready`` may be low (another bank won the port); the
   bank holds the transfer.
 - Crossbar to port: the port holds ``ready`` high at all times, since the slot was
@@ -736,7 +766,8 @@ Event kinds and when a bank sends them (demand = any flit from a port):
   releases the prefetch buffer, the paper's flow 4).
 - ``PFE_PF_USEFUL``: a prefetched line used by a demand access that may not train
   (``no_prefetch`` set), or a demand that merged into a prefetch MSHR.
-- ``PFE_PF_USELESS``: a line with the prefetched bit set is evicted or invalidated.
+- ``PFE_PF_USELESS``: a line with the prefetched bit set is evicted by an allocation before
+  any demand used it (an invalidation by maintenance or by an error sends none).
 
 **Decision (time stamps).** A demand access's time is ``now`` in the cycle its lookup is
 decided in T3 (for a replayed request, the pass that hits or allocates). An MSHR's issue
@@ -1066,6 +1097,21 @@ the source's checker flags every such drop in simulation (see :doc:`errors`).
      - 8
      - ECC syndrome (ECC kinds; 0 otherwise).
 
+Exclusive monitor arm: ``gib_excl_arm_if``
+------------------------------------------
+
+**Direction.** Bank (``src``) to every other bank (``dst``) and to the power controller
+(``mon``). **Class:** valid only, driven from the sending monitor's register: ``valid`` is
+high in the cycle after the bank's exclusive monitor armed an entry (one arm a cycle), with
+``port`` (``PORT_IDX_W``) and ``axi_id`` (``SID_W``) of that entry. Each bank has one
+(``excl_arm[b]`` at the top) and reads every bank's (``excl_arm_i[CFG.num_banks]``, its
+own ignored). A receiving monitor clears its entry of the pair at the edge that ends the
+cycle ``valid`` is high, unless it armed the pair in that cycle, or in the cycle before and
+its bank index is higher than the sender's (Decision (monitor), above). A receiving bank
+whose clock gate is closed is woken in that cycle: the power controller treats another
+bank's ``valid`` as a direct wake cause (:doc:`power`, Wake causes), so the edge is always
+delivered.
+
 Performance events: ``gib_perf_if``
 -----------------------------------
 
@@ -1179,10 +1225,10 @@ over the ports with ``cfg.regs.port_weight`` and one ``gib_credit_counter``.
 Timing: combinational. Per port a round-robin arbiter over the banks for read returns and
 another for write done.
 
-**Decision (halves kept together).** A bank that has sent half 0 of a two-transfer return
-to a port (``last`` low) keeps that port's grant for half 1, so the two halves of one return
-reach the port in consecutive cycles and half 1 is never delayed behind another bank's
-return.
+**Decision (halves kept together).** A bank that has sent the first half of a two-transfer
+return to a port (``last`` low) keeps that port's grant for the second, so the two halves of
+one return reach the port in consecutive cycles and the second is never delayed behind
+another bank's return.
 
 ``gib_bank #(CONFIG, CFG, int unsigned BANK_INDEX = 0)``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1203,17 +1249,21 @@ return.
    input  logic            wb_hold, eager_ok
    output logic            vb_queued, vb_level, vb_forced, vb_probe, vb_full, eager_wrote
    output logic [3:0]      vb_held_inc, vb_held_cnt
+   output logic [MAX_VICTIMS-1:0] vb_in_use // entries allocated (maintenance engine)
+   output logic            eager_wake    // eager pass offerable (power controller: wake)
    gib_pf_event_if.src     pf_event_o
    gib_maint_if.bank       maint_i
    gib_pwr_bank_if.bank    pwr
    gib_cfg_if.unit         cfg           // partition way masks, way enables
    gib_err_if.src          err_o
    gib_perf_if.src         perf_o
+   gib_excl_arm_if.src     excl_arm_o    // this bank's monitor arms, to the other banks
+   gib_excl_arm_if.dst     excl_arm_i [CFG.num_banks]   // every bank's (own ignored)
 
 Timing: ``req_i.valid`` in cycle *k* (T1 through the empty queue's bypass) to
-``rd_ret_o.valid`` with half 0 in cycle *k* + 6 for a hit: T2 *k* + 1, T3 *k* + 2, T4 *k* + 3,
-data RAM output and syndrome *k* + 4, correction into the output register *k* + 5, valid in
-*k* + 6.
+``rd_ret_o.valid`` with the first half in cycle *k* + 6 for a hit: T2 *k* + 1, T3 *k* + 2,
+T4 *k* + 3, data RAM output and syndrome *k* + 4, correction into the output register *k* + 5,
+valid in *k* + 6.
 
 The atomics and exclusives unit is inside the bank. Its contract: it receives an atomic
 flit and the line's corrected original data after the line lock is taken in T3, computes
@@ -1240,6 +1290,7 @@ write.
    output logic            wb_hold, eager_ok   // to every bank
    input  gib_pkg::wbatch_cfg_t  wb_cfg
    input  logic            wb_flush            // power sequencer: quiesce drain
+   input  logic            maint_drain         // maintenance engine: a clean runs (drain)
    output gib_pkg::wbatch_stat_t wb_stat       // to the register block
    output logic            mem_sr_allow        // top-level pins
    input  logic            mem_sr_active
@@ -1333,6 +1384,7 @@ microarchitecture chapter.
    gib_maint_if.mon        maint    [CFG.num_banks]   // maintenance wakes the bank
    input  logic            pf_idle
    gib_pf_event_if.mon     pf_event [CFG.num_banks]   // events wake the prefetcher
+   gib_excl_arm_if.mon     excl_arm [CFG.num_banks]   // an arm wakes every other bank
    output logic [CFG.num_banks-1:0] bank_gclk
    output logic            pf_gclk
    gib_cfg_if.unit         cfg

@@ -160,11 +160,13 @@ Hazards that send a request to the replay queue
 - its line has a pending MSHR and it may not merge (MSHR full of secondaries, the request
   is an atomic, or the MSHR does not install the line and the request is a write);
 - its line is in the victim buffer (until the entry's write response returns), unless the
-  request is a read that hits the line and the entry was written back by a clean, which
+  request is a read (not a tracking read of the snoop filter) that hits the line and the
+  entry was written back by a clean, which
   keeps the line valid and clean with the same data (:doc:`maint`, Victim buffer): the
   read returns the cache's copy, which equals the copy on its way to memory; or a read that
-  misses in the tags, which is answered from the entry's line (:doc:`bank`, Victim buffer,
-  Served reads); writes, atomics and every other miss of the line still wait, so memory
+  misses in the tags (not a tracking read of the snoop filter), which is answered from the
+  entry's line (:doc:`bank`, Victim buffer, Served reads); writes, atomics and every other
+  miss of the line still wait, so memory
   never sees a newer copy of the line before the older one and no memory read of it passes
   the writeback;
 - its line is locked (by an atomic or a maintenance step), or its set is locked by a
@@ -334,8 +336,12 @@ Exclusive monitor rules
 **Rule.** An exclusive write succeeds only if the monitor entry of its ``(port, ID)`` is
 armed for its line when the write is performed or merged; check and write happen in one
 pass of T3, under per-line order, so no other write to the line can come between them.
-Any write that updates the line, and an invalidate of the line, disarms every entry of
-the line. A failed exclusive write writes nothing. The port sends every exclusive that can
+Any write that updates the line, and a maintenance invalidate of the line, disarms every
+entry of the line (the writer's own kept by its own plain writes and atomics). One
+``(port, ID)`` holds one reservation in the whole cache: an exclusive read that arms it in
+one bank clears its entry in every other bank before any request accepted after the arm
+reaches T3 there (:doc:`interfaces`, Decision (monitor)). A failed exclusive write writes
+nothing. The port sends every exclusive that can
 succeed as one line request, a FIXED exclusive of several beats included (its beats merged
 into one write, or answered from one read), so the check and the write cover the whole
 transaction (:doc:`port`, exclusives and FIXED bursts).
@@ -376,8 +382,10 @@ invalidate, discarded with it). A step on a set skips ways reserved by a pending
 until that fill has been written, then processes them. An operation covers every write
 whose B was sent before the operation was issued to the bank; writes accepted later may
 leave the line dirty again. Clean and clean-invalidate move dirty lines into the victim
-buffer; the operation's done is sent when the writebacks are queued, and the victim
-buffer's probe keeps later accesses ordered after them.
+buffer; a bank operation's done is sent when the writebacks are queued, and the victim
+buffer's probe keeps later accesses ordered after them. A clean or clean-invalidate command
+completes only once those writebacks, and the victims that write-back batching held, have
+had their write responses (:doc:`maint`, Engine timing).
 
 **Hazard.** A range clean-invalidate that passed a line while a write was merging into its
 pending MSHR would leave a dirty line inside the range after the operation completed.

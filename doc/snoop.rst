@@ -100,12 +100,33 @@ AXI5 atomics executed in the cache (far atomics): an AtomicCompare or AtomicSwap
 every L1 copy, and the waiting cores spin on their own ReadShared copies until that
 invalidation reaches them.
 
-On a coherent port with ``SNP_CTRL.EN`` clear, and on ports that are not coherent, reads are
-``COH_READ_ONCE``, writes and atomics ``COH_WRITE_UNIQUE``, exclusive reads and writes
-``COH_NONE`` (on a coherent port with the enable clear, every request is ``COH_NONE``: the ACE
-fields are ignored and no snoop is ever sent to it). The port never sends a ``COH_*`` kind
-other than ``COH_NONE`` while ``SNP_CTRL.EN`` is clear for every port, since then no line is
-tracked anyway: the kinds only matter once a port is enabled.
+On ports that are not coherent, while ``SNP_CTRL.EN`` is set for some port, every read is
+``COH_READ_ONCE`` and every write and atomic ``COH_WRITE_UNIQUE``, exclusive reads and writes
+included, so the L1s stay coherent with the mapping-table engine and host DMA whatever
+accesses these use: an exclusive write invalidates every L1 copy (dirty data merged under the
+write) as a WriteUnique does, and an exclusive read fetches a unique holder's dirty data as a
+ReadOnce does. The exclusive monitor's rules (:doc:`atomic`, Exclusive monitor) are those of
+any exclusive: the bank checks the monitor at T3 before it decides on a snoop (Bank
+implementation, Order of the checks at T3), so an exclusive write that is not armed is
+answered OKAY with nothing written and sends no snoop; an armed one snoops as a WriteUnique,
+looks the monitor up again when it re-enters after the update pass and answers EXOKAY once
+performed (OKAY, nothing written, if a write of another requester disarmed the line
+meanwhile); an exclusive read that snoops arms at T4 of its pass after the update pass, the
+one that reads the line. An update pass that writes an L1's dirty data into the line
+disarms every entry of the line (:doc:`atomic`, Exclusive monitor, Disarm): the data holds a
+store that the L1 made since the line's last snoop, and an exclusive read arms only after the
+snoop of a unique holder, so such a store came after the exclusive read. A store that an L1
+performs between the exclusive read and the exclusive write therefore fails the exclusive
+write (OKAY, nothing written), whether it reaches the cache by the exclusive write's own
+snoop, by another snoop or by a WriteBack (a write, which disarms as any write does).
+
+On a coherent port with ``SNP_CTRL.EN`` clear every request is ``COH_NONE``: the ACE fields
+are ignored and no snoop is ever sent to it. A coherent port with the enable set has no
+exclusive outside the tables above: its non-shareable exclusives are ReadNoSnoop and
+WriteNoSnoop, ``COH_NONE`` as every non-shareable access, and its shareable ones are
+performed without ``AxLOCK``. The port never sends a ``COH_*`` kind other than ``COH_NONE``
+while ``SNP_CTRL.EN`` is clear for every port, since then no line is tracked anyway: the
+kinds only matter once a port is enabled.
 
 **Transaction constraints.** As ACE requires, the tracking reads, CleanUnique, MakeUnique,
 WriteLineUnique and Evict are one whole line (``AxLEN`` and ``AxSIZE`` give 64 bytes, INCR
@@ -170,7 +191,7 @@ directory entry of the hit way, *O* = *H* without *p*:
      - read hit under a grant (CleanUnique: one half, data unused); *H* = {*p*}, *U* = 1
    * - ``COH_WRITE_UNIQUE``
      - *H* not empty: CleanInvalid to *H*
-     - as a write or atomic without the filter
+     - as a write, exclusive write or atomic without the filter
    * - ``COH_WRITE_BACK``, ``COH_WRITE_CLEAN``
      - never
      - if *U* and *H* = {*p*}: written (WriteBack: *H* = 0, *U* = 0); else answered OKAY,
@@ -192,6 +213,23 @@ target (as an atomic's fetch) and replays waiting for it (``WAIT_MSHR``): it is 
 its hit after the fill, under a grant. A tracking read never merges into a pending MSHR (it
 replays until the release, then hits). A write that would merge into an MSHR allocated by a
 tracking read merges as usual: the tracking read that follows the fill sees the merged line.
+
+Every answer that leaves a copy of the line in an L1 is a read hit under a grant, with the
+directory updated; a tracking read answered with an error leaves no copy and no holder. So a
+tracking read:
+
+- whose line is in a victim entry, missing in the tags or valid in them because a clean
+  keeps it, is answered neither from the entry (:doc:`bank`, Victim buffer, Served reads)
+  nor from the kept line: it waits for the entry's write response (``WAIT_VB``), then misses
+  and is fetched, or hits, as above. No L1 holds a line while its writeback is outstanding,
+  so no snoop brings dirty data into it before that write response;
+- that misses and whose awaited fill (its own fetch, or the pending MSHR it found) answers a
+  memory error is answered at its next pass with that fill's response (SLVERR or DECERR) on
+  every beat, data zero, with no grant and no directory change; the line is not installed
+  (:doc:`errors`, Error table, memory read error), and the read is not fetched again;
+- that misses in an active cache-as-RAM window zero-fills the line (:doc:`lockdown`,
+  Zero-fill path) without an answer and replays: it is answered by its hit on the zero line
+  under a grant.
 
 Snoop and grant entries
 -----------------------
@@ -411,8 +449,9 @@ filter in the tag pipeline). Where this chapter leaves a choice open, the bank d
 - **Order of the checks at T3.** After the same-set, refetch and atomic locks and the
   exclusive-write, atomic-legality and victim-buffer checks: the trigger of a timed-out
   snoop is answered; a line held by a snoop or grant entry waits for it (whatever the kind,
-  a prefetch is dropped); then the table of Decisions at T3. A shareable atomic therefore
-  snoops before it takes its atomic line lock.
+  a prefetch is dropped); then the table of Decisions at T3, and for a tracking read miss:
+  the answer of a failed fill, the wait for a pending MSHR, the fetch, the zero-fill. A
+  shareable atomic therefore snoops before it takes its atomic line lock.
 - **WriteBack, WriteClean, Evict.** Performed as a write only from the unique holder (the
   entry of the hit way has unique set and holds only the requester); WriteBack then clears
   the entry, WriteClean keeps it. Otherwise (other holders, no holder, a miss, a pending
@@ -422,10 +461,29 @@ filter in the tag pipeline). Where this chapter leaves a choice open, the bank d
 - **Grants.** A tracking read hit takes an entry at T4 or, with none free, replays
   (``WAIT_SNP_ANY``) before its data read; the entry holds its line, set, way and port. A
   RACK frees the granted entry of its line and port; a RACK that matches none (a tracking
-  read answered SLVERR after a timeout) is ignored.
+  read answered with an error: after a snoop timeout, after a memory read error of its
+  fill, or for a window line without a free locked way) is ignored, since an error answer
+  creates no holder.
 - **Tracking read misses.** The MSHR has no target and installs whatever the read-allocate
   hint says; the read replays on it (``WAIT_MSHR``) and is answered by its hit. Its miss and
-  its hit are both counted in the bank's performance pulses.
+  its hit are both counted in the bank's performance pulses. A failed fill marks the replay
+  entries of the tracking reads that wait for it (``WAIT_MSHR`` on that MSHR, written by the
+  fetch or by a read that found the MSHR pending) at the fill's T4, where the MSHR is
+  released; an entry written in that cycle or the next is marked too, since its T3 saw the
+  MSHR still valid. The read re-enters with the fill's response (``op_t.fill_resp``) and,
+  if it still misses, is answered at T3 (``ACT_RESP``): that response on each half it
+  returns, data zero, no grant, no directory write; a read that hits meanwhile (the line
+  fetched by another request) is answered as a hit under a grant. The mark is kept while
+  the entry replays for another hazard.
+- **Tracking read and victim buffer.** A tracking read whose line is in a victim entry is
+  never served from the entry (``ACT_VB_READ``) and does not take the read hit exception of
+  a kept entry: it waits for the write response (``WAIT_VB``; a held victim is then drained,
+  :doc:`wbatch`).
+- **Tracking read in a cache-as-RAM window.** A miss takes ``ACT_CAR_FILL`` with hit read
+  buffer room as a read; T4 installs the zero line and, as for an atomic's zero-fill,
+  replays the read (``WAIT_NONE``) without an answer; it comes back, hits and is answered
+  under a grant. Without a free locked way it is answered ``SLVERR`` (``ACT_LOCK_ERR``,
+  no grant). The zero-fill counts as a miss and the hit as a hit.
 - **Snoop responses.** A ReadClean target that answers IsShared, or CRRESP.Error, stays a
   holder (not unique): an L1 that reports an error is kept, its state being unknown. A
   CleanInvalid target is removed in every case. Only data passed with PassDirty is written
@@ -460,7 +518,9 @@ filter in the tag pipeline). Where this chapter leaves a choice open, the bank d
   ``SNP_ERR_COUNT`` may count fewer errors than occurred in a burst of them.
 - **Filtered count.** Counted at T4 for a ReadOnce, ReadShared, ReadUnique, CleanUnique or
   WriteUnique lookup that goes ahead without a snoop, hit or miss (a tracking read's fetch
-  is counted at its hit, not at its miss; a timed-out trigger's SLVERR is not counted). A
+  is counted at its hit or at the answer of its failed fill, not at its miss; a zero-fill
+  that replays its request, an atomic's or a tracking read's, is counted at the request's
+  later pass; a timed-out trigger's SLVERR is not counted). A
   request that took a snoop entry (its own snoop or its victim's back-invalidation) keeps a
   flag in its replay entry and is not counted when it goes ahead after the update pass.
 
@@ -469,10 +529,6 @@ Not done in the bank:
 - A refetch (clean line with an uncorrectable word) or a tag parity error invalidates its
   way without a back-invalidation: the L1 copies of that line are no longer in the
   directory (inclusion is lost for that line until the L1 evicts it).
-- A tracking read whose fill fails is fetched again at its next pass, as long as memory
-  keeps failing, instead of being answered with the error.
-- A tracking read to a line of an active cache-as-RAM window is zero-filled and answered
-  without a grant and without a directory change.
 - The line buffer of an entry is read at the update pass's D2, after the entry is freed at
   T4; this relies on no response reaching a newly allocated entry within two cycles (its
   first flit leaves one cycle after allocation).
@@ -488,8 +544,9 @@ and the choices other units rely on.
 clear every request is ``COH_NONE`` and the ACE fields (``ARSNOOP``, ``AWSNOOP``, the
 domains, the barrier bits) are ignored. ``coh_en`` of a port at or above *C* is the OR of every
 ``SNP_CTRL.EN`` bit (the top level drives it so): while it is set the port's reads are
-``COH_READ_ONCE``, its writes and atomics ``COH_WRITE_UNIQUE`` and its exclusives ``COH_NONE``;
-while it is clear every request is ``COH_NONE``, so no kind other than ``COH_NONE`` leaves any
+``COH_READ_ONCE`` and its writes and atomics ``COH_WRITE_UNIQUE``, exclusive reads and writes
+included (``op`` ``OP_EXCL_READ`` or ``OP_EXCL_WRITE`` with that kind); while it is clear
+every request is ``COH_NONE``, so no kind other than ``COH_NONE`` leaves any
 port while no port is enabled. The enable of a port is changed only while the port has no read
 waiting for its RACK (the register's rule that no line be held by the port covers this).
 
@@ -531,16 +588,20 @@ while any table entry is in use. A read counts as more than one line request whe
 INCR burst crossing a line or a WRAP burst of more than 64 bytes, whether or not it is
 answered SLVERR, and when it is a FIXED burst of more than one beat (one line request per
 beat): stricter than the rule above, so that ``ARREADY`` needs only a 7-bit sum of the line
-offset and the burst's bytes, not the full burst decode. Every read that completes on R (``RLAST`` taken)
-enters a completion queue (8 entries) in R order, whatever its kind, since the master sends
-RACK for every read; each ``RACK`` pulse pops the oldest. A popped tracking read's entry sends
-one ``SNP_RSP_RACK`` flit {``port``, ``bank`` = ``bank_of(line)``, ``line_addr``} on
+offset and the burst's bytes, not the full burst decode. Every read (AR) that completes on R
+(``RLAST`` taken) enters a completion queue (8 entries) in R order, whatever its kind, since
+the master sends RACK for every read; each ``RACK`` pulse pops the oldest. An AXI5 atomic
+needs no RACK: it is a write transaction (AW) that returns R data, and RACK acknowledges read
+transactions only, so its last R beat enters no queue and takes no room (the port tells it by
+its read ordering table entry, which an atomic holds alone). A popped tracking read's entry
+sends one ``SNP_RSP_RACK`` flit {``port``, ``bank`` = ``bank_of(line)``, ``line_addr``} on
 ``snp_rsp_o`` (the other fields zero) and is freed when the flit is taken: so a table entry is
 in use from the AR handshake until the bank has been told. While the enable is set a new R
 burst starts only when the completion queue has room for it and for the two bursts that may be
 between their ``RLAST`` emission and its handshake; a master that withholds RACK therefore
-pauses R after six reads, which ACE allows, and the queue never overflows. ``WACK`` needs no
-action in the port; the checker counts one WACK at most per B.
+pauses R (atomics' R data included) after six unacknowledged reads, which ACE allows, and the
+queue never overflows; atomics alone never pause it. ``WACK`` needs no action in the port;
+the checker counts one WACK at most per B.
 
 **Snoop channels.** ``gib_port_snp`` queues snoop flits (two entries, ``snp_req_i.ready`` is
 the queue not being full, a register) and serves one snoop at a time on AC, CR and CD: AC with

@@ -230,6 +230,17 @@ Top-level tests
        full-line write clears it and an atomic then executes exactly); cover property
        ``c_atomic_dirty_ue`` of ``gib_tb_post_cov`` (an atomic finding an uncorrectable word
        in a dirty line at D2), checked by ``make coverage``
+   * - ``tb_top_excl_monitor``
+     - The exclusive monitor against its model (``gib_ref_excl_cache``, one reservation per
+       port and ID across banks): ``top_excl_maint_inval`` (an exclusive read, then an
+       invalidate of its line by range, by set and way over every way of the set, or of the
+       whole cache: the exclusive write answers OKAY and writes nothing), ``top_excl_id_banks``
+       (an exclusive read in bank 0, a plain write of the same ID, an exclusive read in bank 1:
+       the exclusive write to bank 0 answers OKAY, the plain write's bytes stay; the one to
+       bank 1 answers EXOKAY)
+     - both
+     - fail on this tree: the exclusive write answers EXOKAY and writes (the invalidate does
+       not disarm; each bank keeps its own reservation of the pair)
    * - ``tb_top_maint``
      - Clean, invalidate, clean-invalidate by range, set/way and whole cache, under
        traffic; way shutdown and power-up
@@ -269,6 +280,16 @@ Top-level tests
        and by a prefetch flit), ``top_qch_clean_cases_c1*`` to ``_c3*`` (clean-first quiesce
        under traffic with a way shut down, with long-idle retention on, with both); results
        in the README's known issues
+   * - ``tb_top_wbpwr_eager_gate``
+     - Eager write-back passes of bank 0 against its clock gate while DRAM is busy: 60 tries,
+       the start of the passes swept over the bank's idle count, then wakes at random
+       spacing; ``a_closed_only_idle`` of ``gib_pwr_gate_chk`` never fires, data against the
+       model; passes (probe ``gib_tb_eager_probe``) and gate closures between passes required
+       non-zero
+     - both
+     - fails on this tree (the assertion fires): ``top_wbpwr_eager_gate*``
+       (``CG_IDLE_CYCLES`` 3 and ``EAGER_INTERVAL`` 16, smallest 5 and 13) and
+       ``top_wbpwr_eager_gate_reset*`` (reset values 8 and 16)
    * - ``tb_top_apb``
      - Register access through the clock crossing, reset values, error logs,
        interrupt status, enable and raw, counters
@@ -872,6 +893,16 @@ the full-system random test.
        with DRAM awake; ``SR_EN`` set over a held victim lets the memory enter
      - five self-refresh entries at least (checked)
      - passes: ``top_wbatch_regs``, ``top_wbatch_regs_client``
+   * - ``top_wbpwr_clean_held``
+     - A victim held in self-refresh (``SR_EN`` and ``BATCH_EN``, ``LEVEL`` *V*, no hold
+       limit, partition 0 on way 0 only, the set's other line invalidated by range) against a
+       whole-cache clean (``_clean_inval_held``: clean-invalidate; ``_range_clean_held``,
+       ``_range_inval_held``: the same by range over the held line): DONE, then the line in
+       memory as the model has it within exit latency + 200 cycles, written once, one exit,
+       one drain, ``WB_STATUS.HELD`` 0 (``dv/tests/mk/dvtop_wbpwr.mk``)
+     - the victim held (``WB_STATUS``), no memory write before the clean (checked)
+     - fails on this tree: whole-cache, the line not in memory after DONE (``WB_STATUS``
+       0x107); by range, no DONE (the line step waits for the held entry)
 
 Cover points (``gib_tb_wbatch_cov`` bound to ``gib_mem_sr``; checked by ``make coverage``
 from ``dv/coverage/cover_points.txt``): a drain by each trigger as the chapter counts it
@@ -888,8 +919,10 @@ Top-level tests of the Snoop filter and coherent ports chapter (:doc:`snoop`;
 ``top_<name>`` in the main one with seed 1, ``top_<name>_client`` in the smallest with seed
 2). Every coherent port is driven by its L1 model (``gib_ace_l1``: a small write-back cache
 with the ACE states, a write-back buffer that answers snoops of lines being evicted, knobs for
-snoop answer delays, RACK delays and silent evictions, and injection of ``CRRESP.Error``,
-``CDPOISON`` and held snoop answers); the first non-coherent port plays DMA. Expected values
+snoop answer delays, RACK delays, silent evictions, the ``ARSNOOP`` of a load's ReadShared
+and acceptance of an error answer to a fill, and injection of ``CRRESP.Error``, ``CDPOISON``
+and held snoop answers); the first non-coherent port plays DMA. The three tracking read tests
+at the end of the table are registered in ``dv/tests/mk/dvtop_track.mk``. Expected values
 come from the chapter, the coherence checker's golden image (every L1 load and every read of
 another port) and the tests' own line images: each directed case writes known bytes into the
 L1 or through DMA and compares the read-back bytewise. The snoop counters are checked
@@ -972,6 +1005,43 @@ eviction pressure (``top_snoop_backinv``) are the L1 model's tests
        back as stored
      - ``snoop_backinv``
      - passes in both
+   * - ``top_excl_coh_write``, ``top_excl_coh_read``
+     - ``dv/tests/mk/dvtop_excl.mk``. Per bank: L1 0 holds the line SharedClean; the DMA
+       port's exclusive read and write of 8 bytes answer EXOKAY; L1 0 is then Invalid (one
+       CleanInvalid) and its next load returns the new bytes. L1 0 holds a line UniqueDirty
+       after a one-byte store; the DMA port's exclusive read returns the store (EXOKAY), its
+       exclusive write answers EXOKAY and L1 0 then loads the written bytes
+     - exclusive monitor model, the tests' line images
+     - fail on this tree: exclusives of a port without an L1 are not snooped
+   * - ``top_excl_atomic_rack``
+     - Port 0 coherent, its L1 pulsing RACK after each read and none after atomics: twelve
+       AtomicLoad ADD of 8 bytes, shareable and non-shareable alternately, complete with the
+       old values of ``gib_ref_atomic``; a later load completes
+     - ``gib_ref_atomic``, the test's line image
+     - fails on this tree: the seventh atomic is never answered
+   * - ``top_track_vb``
+     - A dirty line in the victim buffer, its writeback's B held 3,000 cycles by the memory
+       model: ReadUnique, store at byte 40 and WriteBack of L1 0, then a DMA read returns the
+       stored bytes; ReadShared, then a DMA write sends L1 0 one CleanInvalid and the L1
+       reloads the new bytes; after a clean-invalidate by range, ReadNotSharedDirty, then a
+       ReadUnique of L1 1 (main) or a DMA write (smallest) sends L1 0 one CleanInvalid; the
+       coherence checker's inclusion and unique checks every cycle
+     - premise: the memory model's write latency holds the B
+     - fails in both
+   * - ``top_track_err``
+     - Every memory read of a line answers SLVERR: ReadShared of L1 0 answered within 2,000
+       cycles, SLVERR on every R beat, exactly one memory read (the read is its fetch's one
+       target); a later DMA read misses (a new memory read, SLVERR); a later DMA write sends
+       no snoop (SLVERR on B)
+     - premise: memory error range, the model's persistent error
+     - fails in both
+   * - ``top_track_car``
+     - ``LOCK_WAYS`` = 1, window 0 at 0x50000000 (4 KiB) active: ReadShared of L1 0 of the
+       window's first line reads zero with no memory read; a DMA write of 8 bytes sends L1 0
+       one CleanInvalid before its B, the L1 is Invalid and reloads the written bytes; the
+       directory marks the L1's copy every cycle
+     - premise: the lockdown model (``gib_ref_lock``)
+     - fails in both
 
 Cover points (``gib_tb_snoop_cov`` bound to ``gib_l2c_top``, from the top-level ACE ports
 alone; ``gib_tb_snoop_bank_cov`` bound to every ``gib_bank``, from its snoop event port;
@@ -1001,6 +1071,13 @@ Performance tests
      - at most 10 cycles
      - passes: ``top_perf_hit_latency_gated`` (10 cycles; the bank's closed gate before
        each AR checked by the probe ``gib_tb_pwr_probe``), ``top_perf_hit_latency``
+   * - Read-hit latency, every burst shape
+     - Gating at its reset settings, prefetch off, cache idle; per port and bank one resident
+       line read as a whole-line WRAP (``ARLEN`` beats a line - 1) from every beat, and INCR
+       from every beat to the line end; data against the model, no memory read
+       (``top_wbpwr_hit_wrap``, both configurations)
+     - at most 10 cycles
+     - fails on this tree: WRAP from the upper half 11 cycles, every other shape 10
    * - Hit bandwidth
      - Ports 0 to 3 issue 64-byte line reads (``ARLEN`` 3, 128-bit) to preloaded lines
        spread over all banks, at least four outstanding per port, ``RREADY`` high; R
@@ -1688,7 +1765,9 @@ Environment: inputs are driven after the falling edge. The ALU checker expects e
 ``out_valid`` exactly three cycles after its ``in_valid`` with the model's line. Every
 monitor pass is driven into both monitors (lookup in one cycle, update in the next); every
 lookup is checked on both, and after every update the stand-alone monitor's valid entries
-equal the model's (so the lowest-free choice is checked). The unit checker expects
+equal the model's (so the lowest-free choice is checked). A maintenance invalidate is driven
+on the monitors' invalidate port, its line in one random way slot and random lines in the
+other slots left disabled. The unit checker expects
 ``t1_hold`` at *c* + 4 and the whole-line write (data, set, way) at *c* + 6 of every
 executed atomic whose lock was set at *c*, and neither at any other cycle.
 
@@ -1743,7 +1822,10 @@ executed atomic whose lock was set at *c*, and neither at any other cycle.
 Not covered at this level: the atomic fetch table (``fa_alloc_en``, ``fr_*``, ready and
 failed entries, ``fa_failed``), ``lock_release`` and ``busy`` cycle by cycle, the ECC and
 memory error outcomes and the response counts (bank level, ``gib_atomic_rsp_chk``), and
-``LOCK_ENTRIES`` other than 2. The model's ``compute`` results for read return data and
+``LOCK_ENTRIES`` other than 2, the cross-bank arm event (out) and clear (in) of the monitor,
+whose inputs are held idle (one bank; the top-level exclusive tests and the monitor
+checker's assertions cover them), and an invalidate of several lines in one pass. The
+model's ``compute`` results for read return data and
 responses are checked only on the model here (the ALU returns no data); they become checks
 when the bank and top-level benches use the model.
 

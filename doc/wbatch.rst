@@ -125,7 +125,7 @@ works without it).
 
 **Holdable victims.** A victim entry allocated by a miss or by an eager clean (below) is
 holdable. An entry allocated by a maintenance step is not: a maintenance operation's
-writebacks are never held (a clean's completion is expected to reach memory soon).
+writebacks are never held (a clean's completion waits for them, Maintenance cleans below).
 
 **Batch state.** ``gib_mem_sr`` keeps the batch state in a register (``PASS`` in reset)
 and tells every bank's victim buffer ``wb_hold`` = (state is ``HOLD``). While ``wb_hold`` is
@@ -149,7 +149,9 @@ an entry already popped (being read out of the line RAM or presented on ``wb_o``
      entry to ``HOLD``, and its comparison with the setting is registered
      (``hold_expired``).
   4. *Forced*: ``BATCH_EN`` = 0, the power sequencer asks for a drain (``wb_flush``,
-     Quiesce below), or some bank has a non-holdable queued entry (``vb_forced``).
+     Quiesce below), the maintenance engine runs a clean or clean-invalidate
+     (``maint_drain``, Maintenance cleans below), or some bank has a non-holdable queued
+     entry (``vb_forced``).
 
   A drain is counted by its trigger, the first of forced, level, hold time, read that is
   active (``WB_DRAIN_FORCED``, ``WB_DRAIN_LEVEL``, ``WB_DRAIN_HOLD``, ``WB_DRAIN_READ``).
@@ -168,20 +170,22 @@ particular a dirty victim of a read miss is written back while DRAM is awake for
 
 - It is compared by every lookup (T3) until its write response returns (:doc:`ordering`,
   Victim buffer is probed until the write response). Holding only delays that response.
-- A read or exclusive read (either read-allocate hint) that misses in the tags and matches
+- A read or exclusive read (either read-allocate hint; not a tracking read of the snoop
+  filter, which must be answered under a grant) that misses in the tags and matches
   it is served from the buffer: answered from the entry's line in the bank's output line RAM,
   with SLVERR on the 128-bit granules that hold a poisoned word, without waiting for the write
   response (:doc:`bank`, Victim buffer, Served reads). It does not wake DRAM, does not drain
   the batch and leaves the victim held. It answers within the read-hit target plus two cycles
   on an idle cache (the line is read from the RAM instead of going straight to the output
   queue).
-- A write, an atomic, an exclusive write, a refetch and a maintenance line step replay until
-  the write response, a prefetch is dropped: a newer copy never reaches memory ahead of the
-  held one, and no memory read of the line passes its writeback. A replay on a queued entry while the batch state is ``HOLD`` (the
-  bank's registered ``vb_probe``) is a Read trigger: the line is wanted for a write, so the
-  batch drains at once, the write response frees the entry, and the replaying request then
-  misses and merges as usual. It waits for the DRAM exit, the writebacks before it and the
-  re-read.
+- A write, an atomic, an exclusive write, a tracking read, a refetch and a maintenance line
+  step replay until the write response, a prefetch is dropped: a newer copy never reaches
+  memory ahead of the held one, and no memory read of the line passes its writeback. A
+  replay on a queued entry while the batch state is ``HOLD`` (the bank's registered
+  ``vb_probe``) is a Read trigger: the line is wanted for a write (or a tracking read), so
+  the batch drains at once, the write response frees the entry, and the replaying request
+  then misses and merges (a tracking read: is fetched) as usual. It waits for the DRAM exit,
+  the writebacks before it and the re-read.
 - **Decision (reads served from the buffer, answer only).** The customer's text asks that held
   victims be probed by lookups and served from the buffer. A held line is already in the bank's
   output line RAM (the victim buffer's lines share it with the hit read and fill response
@@ -205,6 +209,22 @@ particular a dirty victim of a read miss is written back while DRAM is awake for
 - A write error (SLVERR, DECERR) on a batched writeback is handled as on any writeback:
   the entry is freed, ``ERR_MEM_WRITE`` is logged with the line address and raises its
   interrupt (:doc:`errors`); the other writebacks of the batch are not affected.
+
+**Maintenance cleans.** A clean or clean-invalidate covers every write whose B was sent
+before it (:doc:`maint`, Coverage), and the data of such a write may sit in a held victim: a
+line written, then evicted while the batch state is ``HOLD``, is no longer in the cache for
+the clean to find. So while the maintenance engine runs a clean or clean-invalidate command
+of any scope (address range, set and way, whole cache, and the quiesce clean of
+``Q_POLICY.CLEAN_FIRST``) it raises ``wb_drain`` (a register, high from the command's first
+``RUN`` cycle to its last cycle before completion; ``maint_drain`` of ``gib_mem_sr``): a
+Forced trigger, so a ``HOLD`` state drains (counted in ``WB_DRAIN_FORCED`` when a victim is
+held, like every drain, once) and the batch state cannot return to ``HOLD`` while the
+command runs. The command reports ``DONE`` only after every victim entry in use when its
+banks finished has had its write response (:doc:`maint`, Engine timing), so the data of every
+write answered before the clean is in memory at ``DONE``, and software may then reset the
+cache (Reset, above). A way shutdown and an invalidate do not drain: neither promises
+memory contents (a shutdown's lines leave the way through the victim buffer, which is still
+probed).
 
 **Decision (global batch state).** One batch state for the whole cache, not one per bank:
 DRAM wakes for all banks at once, so when one bank's victims must go, the others' go too
@@ -257,6 +277,12 @@ victim and needs no writeback.
   while no maintenance operation is in the bank.
 - **Rate.** At most one pass per ``WB_PARAM.EAGER_INTERVAL`` cycles per bank (0 acts as 1):
   a down-counter reloaded by each pass.
+- **Clock gate.** A pass can be offered in a bank that is otherwise idle, so the offer is a
+  direct wake cause of the bank's clock gate (:doc:`power`, Wake causes): the unit's
+  ``wake`` (``eager_ok`` AND a pass due: a set listed and the interval counter run out, two
+  registers) keeps the gate open, or opens it, in every cycle in which a pass may be
+  offered, and the gate never stops a bank with a pass in flight. The interval counter runs
+  on the bank's clock, so in a gated bank it waits.
 - **Maintenance.** A maintenance operation in the bank stops eager passes; the step unit
   never sees an eager pass's outcome.
 - **Way lockdown.** Locked ways are never the covered way, and a line of an active
@@ -390,7 +416,8 @@ Structure and timing
 .. code-block:: text
 
    banks: vb_level, vb_queued, vb_forced, vb_probe, vb_full, held counts (registered)
-   miss_i.valid, wr_pending, AXI handshakes, mem_sr_active, wb_flush (register)
+   miss_i.valid, wr_pending, AXI handshakes, mem_sr_active, wb_flush (register),
+   maint_drain (the maintenance engine's wb_drain, register)
           |
           v
    gib_mem_sr (every output a register)
@@ -424,7 +451,24 @@ Set before anything was measured (the customer's figures; each a floor). The bur
 workload is verification's, in ``dv/tests/cases/``: active bursts of reads and writes
 (including full-line write misses that evict dirty lines) separated by long idle periods
 with sparse writes, run twice on the same seed, once with ``WB_CTRL`` = ``SR_EN`` only and
-once with ``SR_EN`` and ``BATCH_EN``, against the model with the same *I* and *L*:
+once with ``SR_EN`` and ``BATCH_EN``, against the model with the same *I* and *L*. Its
+parameters:
+
+- footprint: sets 0 to 7 of every bank, in each set 1.5 x ways tags (from tag 16), so that
+  a burst misses and evicts lines of its own footprint; the prefetcher off;
+- six bursts; in each, every port issues 48 line operations, one every 4 cycles with at most
+  4 outstanding per channel, each to a line drawn uniformly over the footprint: 60% writes
+  (half full-line, half with random strobes), the rest line reads; seed 7;
+- after each burst, once the cache is idle: 12 full-line writes from port 0, one every 1,200
+  cycles, each to a new line (a log append: no memory read) in the banks in turn, then the
+  next set (sets 0 to 7), so each evicts one line of a footprint set, dirty after the
+  bursts; then 3,000 quiet cycles before the next burst;
+- memory: read latency 60 cycles, write latency 30, no backpressure, no interleaving; the
+  model enters self-refresh after *I* = 200 idle cycles and leaves it in *L* = 150;
+- ``WB_PARAM`` and ``WB_HOLD`` at their reset values (batch level the high-water mark, hold
+  0x10000 cycles).
+
+The figures:
 
 - self-refresh exits with batching on at most half those with batching off;
 - cycles in self-refresh (residency) higher with batching on than off;

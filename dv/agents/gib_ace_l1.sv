@@ -10,23 +10,30 @@
 //                                   first writes back or evicts its own copy)
 //     write_unique / write_nosnoop(addr, n, data, bresp)
 //     atomic(addr, atop, n, opnd, cmp, old, resp)   shareable AXI5 atomic (ATOP_SWAP,
-//                                   ATOP_CMP: n = 4 with outbound 8 bytes, ATOP_LDADD)
+//                                   ATOP_CMP: n = 4 with outbound 8 bytes, ATOP_LDADD); an
+//                                   atomic queued with nonshare set is non-shareable (the L1
+//                                   first writes back or evicts its own copy)
 //     evict(la)                     WriteBack (dirty), Evict or silently dropped (clean)
 //     flush()                       every line out (WriteBack or Evict, never silent)
 //   n = 1, 2, 4 or 8 bytes, aligned; byte k of an access is data[8k+:8]. A victim is evicted
 //   as evict() does. A line with a WriteBack or Evict outstanding stays in the write-back
 //   buffer, answers snoops from there, and no new transaction goes to it until its B.
-//   RACK follows every last R beat, an atomic's too (0 to rack_delay_max cycles later), WACK
-//   every B.
+//   RACK follows the last R beat of every read (0 to rack_delay_max cycles later), none an
+//   atomic's R data (an atomic is a write transaction) unless rack_atomic is set (a protocol
+//   error, for negative tests only), WACK every B.
 //   Snoops: AC taken with acready_pct; each response is given in AC order 0 to cr_delay_max
 //   cycles later, never waiting for the L1's own transactions. CleanInvalid invalidates;
 //   ReadClean keeps SharedClean (or drops the line, rc_drop_pct, IsShared = 0); dirty data is
 //   passed on CD with PassDirty = 1; IsShared is the state kept, WasUnique the state before.
 //   Error injection: inj_cr_error_n responses with CRRESP.Error, inj_poison_n data responses
 //   with CDPOISON on word inj_poison_word, inj_hold_n snoops not answered until
-//   release_held(). Checks: RRESP[3:2] of every read per the chapter's tables, RLAST, one R
-//   beat for CleanUnique and MakeUnique, OKAY on WriteBack and Evict. Observers (gib_ace_l1_obs)
-//   see every store, load, port transaction and snoop.
+//   release_held(). Knobs of a load's read: rs_arsnoop (ARSNOOP of its ReadShared: ReadShared,
+//   ReadClean or ReadNotSharedDirty, all read as ReadShared by the cache), rd_err_ok (a
+//   ReadShared or ReadUnique answered with an error completes its operation with resp set and
+//   nothing installed, for a test that checks the error itself). Checks: RRESP[3:2] of every
+//   read per the chapter's tables, RLAST, one R beat for CleanUnique and MakeUnique, OKAY on
+//   fills (unless rd_err_ok), WriteBack and Evict. Observers (gib_ace_l1_obs) see every store,
+//   load, port transaction and snoop.
 // Timing: step() once per rising clk edge samples the handshakes of the cycle that ended,
 //   applies fills, B responses and snoops, runs the core, then drives the next cycle.
 class gib_ace_l1;
@@ -65,6 +72,7 @@ class gib_ace_l1;
   int unsigned acready_pct;
   int unsigned cr_delay_max;
   int unsigned rack_delay_max;
+  bit rack_atomic;  // RACK also after an atomic's last R beat (a protocol error)
   int unsigned silent_evict_pct;
   int unsigned rc_drop_pct;
   int unsigned rready_pct;
@@ -75,6 +83,9 @@ class gib_ace_l1;
   int unsigned inj_poison_n;
   int unsigned inj_poison_word;
   int unsigned inj_hold_n;
+  // Read knobs
+  logic [3:0] rs_arsnoop;
+  bit rd_err_ok;
   // Cache
   l1_state_e st[SETS][WAYS];
   longint tag[SETS][WAYS];  // line address
@@ -130,6 +141,7 @@ class gib_ace_l1;
     acready_pct      = 70;
     cr_delay_max     = 20;
     rack_delay_max   = 3;
+    rack_atomic      = 1'b0;
     silent_evict_pct = 25;
     rc_drop_pct      = 0;
     rready_pct       = 90;
@@ -139,6 +151,8 @@ class gib_ace_l1;
     inj_poison_n     = 0;
     inj_poison_word  = 0;
     inj_hold_n       = 0;
+    rs_arsnoop       = gib_pkg::ARSNOOP_READ_SHARED;
+    rd_err_ok        = 1'b0;
     cyc              = 0;
     last_read        = null;
     n_ac             = 0;
@@ -668,6 +682,11 @@ class gib_ace_l1;
       end
       gib_ace_l1_op::OP_ATOMIC: begin
         logic [511:0] d;
+        // A non-shareable atomic is not snooped: the L1 gives up its own copy first
+        if (hit && o.nonshare) begin
+          start_evict(s, w, 1'b0);
+          return;
+        end
         t       = new_tx(gib_ace_l1_op::TX_ATOMIC, la, o);
         t.has_w = 1'b1;
         t.has_r = 1'b1;
@@ -734,7 +753,9 @@ class gib_ace_l1;
       gib_ace_l1_op::TX_READ_SHARED, gib_ace_l1_op::TX_READ_UNIQUE: begin
         reserved[s][w] = 1'b0;
         if (r != 0) begin
-          gib_dv_log::error(name, $sformatf("%s answered RRESP %0d", t.sprint(), r));
+          if (!rd_err_ok)
+            gib_dv_log::error(name, $sformatf("%s answered RRESP %0d", t.sprint(), r));
+          o.resp = r;
           finish_op(o);
           return;
         end
@@ -1008,11 +1029,14 @@ class gib_ace_l1;
                               "RLAST = %0b on beat %0d of %s", vif.rlast, beat, t.sprint()));
           t.beats_done = t.beats();
           t.axi.t_done = cyc;
-          // RACK after every last R beat, an atomic's read data included (AMBA ACE: every
-          // read response is acknowledged, in R order)
+          // RACK after the last R beat of a read, in R order (AMBA ACE: RACK acknowledges a
+          // read transaction; an atomic is a write transaction that returns R data); after an
+          // atomic's read data only with rack_atomic
           if (t.tx != gib_ace_l1_op::TX_ATOMIC) rd_id[id] = null;
-          rack_due.push_back(next_due(last_rack, rack_delay_max));
-          last_rack = rack_due[$];
+          if (t.tx != gib_ace_l1_op::TX_ATOMIC || rack_atomic) begin
+            rack_due.push_back(next_due(last_rack, rack_delay_max));
+            last_rack = rack_due[$];
+          end
           foreach (obs[i]) obs[i].tx_done(port, t, cyc);
           read_complete(t);
           if (t.tx == gib_ace_l1_op::TX_ATOMIC && t.b_seen) wr_id[id] = null;
@@ -1052,6 +1076,12 @@ class gib_ace_l1;
     end
   endfunction
 
+  // WriteNoSnoop and non-shareable atomics go out with AWDOMAIN non-shareable
+  function bit nonshare_write(gib_ace_l1_op t);
+    if (t.tx == gib_ace_l1_op::TX_WRITE_NOSNOOP) return 1'b1;
+    return t.tx == gib_ace_l1_op::TX_ATOMIC && t.parent.nonshare;
+  endfunction
+
   function longint next_due(longint last, int unsigned dmax);
     longint d;
     d = cyc + ((dmax == 0) ? 0 : ($urandom % (dmax + 1)));
@@ -1087,7 +1117,7 @@ class gib_ace_l1;
       vif.arbar    <= 2'b00;
       vif.ardomain <= (ar_cur.tx == gib_ace_l1_op::TX_READ_NOSNOOP) ? DOM_NONSHARE : DOM_INNER;
       case (ar_cur.tx)
-        gib_ace_l1_op::TX_READ_SHARED:  vif.arsnoop <= gib_pkg::ARSNOOP_READ_SHARED;
+        gib_ace_l1_op::TX_READ_SHARED:  vif.arsnoop <= rs_arsnoop;
         gib_ace_l1_op::TX_READ_UNIQUE:  vif.arsnoop <= gib_pkg::ARSNOOP_READ_UNIQUE;
         gib_ace_l1_op::TX_CLEAN_UNIQUE: vif.arsnoop <= gib_pkg::ARSNOOP_CLEAN_UNIQUE;
         gib_ace_l1_op::TX_MAKE_UNIQUE:  vif.arsnoop <= gib_pkg::ARSNOOP_MAKE_UNIQUE;
@@ -1122,7 +1152,7 @@ class gib_ace_l1;
       vif.awuser   <= '0;
       vif.awatop   <= (aw_cur.tx == gib_ace_l1_op::TX_ATOMIC) ? aw_cur.parent.atop : 6'b0;
       vif.awbar    <= 2'b00;
-      vif.awdomain <= (aw_cur.tx == gib_ace_l1_op::TX_WRITE_NOSNOOP) ? DOM_NONSHARE : DOM_INNER;
+      vif.awdomain <= nonshare_write(aw_cur) ? DOM_NONSHARE : DOM_INNER;
       case (aw_cur.tx)
         gib_ace_l1_op::TX_WRITE_BACK: vif.awsnoop <= gib_pkg::AWSNOOP_WRITE_BACK;
         gib_ace_l1_op::TX_EVICT:      vif.awsnoop <= gib_pkg::AWSNOOP_EVICT;

@@ -7,17 +7,17 @@
 //   The atomics and exclusives unit (gib_atomic_unit) locks the line of an atomic at T3,
 //   computes the new line from the atomic's D2 and stages its write at A3 (three cycles after
 //   D2, in a slot that T1 leaves free), and holds the exclusive monitor (looked up at T3,
-//   updated at T4). The maintenance step unit (gib_bank_maint) runs maint_i's operations as
-//   step passes in the tag pipeline (after scrubs, before new requests). Error events
-//   (data ECC, tag parity) and prefetch events queue in gib_bank_evt and leave one a cycle.
+//   updated at T4; arms go to the other banks on excl_arm_o). The step unit gib_bank_maint
+//   runs maint_i's operations as step passes in the tag pipeline (after scrubs, before new
+//   requests). Error (data ECC, tag parity) and prefetch events leave gib_bank_evt one a cycle.
 //   Snoop filter: directory in the tag pipeline, snoop and grant entries in gib_snp_unit.
 // Latency: req_i.valid in cycle k -> T1 in k (empty queue) -> read hit half 0 on rd_ret_o in
 //   k+6, half 1 in k+7; an atomic hit answers like a read hit and writes its line in k+9.
 //   Credit pulse one cycle after removal, write data credit one cycle after the buffer entry
 //   is freed.
 // Handshakes: req_i credited (request and write data credits); rd_ret_o, wr_done_o, miss_o,
-//   wb_o valid/ready; fill_i, wb_done_i valid only. pf_event_o, err_o, perf_o registered
-//   pulses; pwr.idle and pwr.clean registered; pwr.init_busy high during the tag sweep.
+//   wb_o valid/ready; fill_i, wb_done_i, excl_arm_i valid only. pf_event_o, err_o, perf_o,
+//   excl_arm_o registered pulses; pwr.idle, pwr.clean registered; pwr.init_busy in the sweep.
 module gib_bank #(
     parameter string         CONFIG     = "datacenter_nvme",
     parameter gib_pkg::cfg_t CFG        = gib_pkg::cfg_by_name(CONFIG),
@@ -48,7 +48,11 @@ module gib_bank #(
     output logic                                                       vb_full,
     output logic                  [$clog2(gib_pkg::MAX_VICTIMS+1)-1:0] vb_held_inc,
     output logic                  [$clog2(gib_pkg::MAX_VICTIMS+1)-1:0] vb_held_cnt,
+    // Victim entries in use (allocated until their write response), for a clean's completion
+    output logic                  [          gib_pkg::MAX_VICTIMS-1:0] vb_in_use,
     output logic                                                       eager_wrote,
+    // An eager pass may be offered: a direct wake cause of the bank's clock gate
+    output logic                                                       eager_wake,
     // Prefetcher events
            gib_pf_event_if.src                                         pf_event_o,
     // Maintenance engine
@@ -62,7 +66,11 @@ module gib_bank #(
     // Snoop filter: snoop requests out, snoop responses and read acknowledges in, events
            gib_snp_req_if.src                                          snp_req_o,
            gib_snp_rsp_if.dst                                          snp_rsp_i,
-           gib_snp_stat_if.src                                         snp_stat_o
+           gib_snp_stat_if.src                                         snp_stat_o,
+    // Exclusive monitor: this bank's arm events to the other banks, every bank's events in
+    // (this bank's own element is ignored)
+           gib_excl_arm_if.src                                         excl_arm_o,
+           gib_excl_arm_if.dst                                         excl_arm_i   [CFG.num_banks]
 );
 
   import gib_pkg::*;
@@ -198,6 +206,11 @@ module gib_bank #(
   wait_e                                                      rqw_wait;
   logic                                                       rqw_snp;
   logic                                                       rq_snp;
+  axi_resp_e                                                  rq_fresp;
+  logic                                                       rqw_trk;
+  logic                                                       rqw_trk_new;
+  logic                                                       rq_mshr_fail;
+  axi_resp_e                                                  rq_mshr_fail_resp;
   logic       [              WAIT_IDX_W-1:0]                  rqw_wait_idx;
   logic                                                       rqw_lock;
   logic       [             LINE_ADDR_W-1:0]                  rql_line;
@@ -326,6 +339,7 @@ module gib_bank #(
   logic       [                 RSLOT_W-1:0]                  hr_slot;
   logic       [                         3:0][ AXI_RESP_W-1:0] hr_resp;
   logic       [                         1:0]                  hr_halves;
+  logic                                                       hr_first;
   logic       [               LINE_BITS-1:0]                  hr_data;
   logic                                                       hr_vb;
   logic       [                VB_IDX_W-1:0]                  hr_vb_idx;
@@ -372,6 +386,11 @@ module gib_bank #(
   logic                                                       mx_arm_en;
   logic                                                       mx_dis_en;
   logic                                                       mx_keep_own;
+  logic       [                    Ways-1:0]                  mx_inv_en;
+  logic       [                    Ways-1:0][LINE_ADDR_W-1:0] mx_inv_line;
+  logic       [           CFG.num_banks-1:0]                  mx_xc_valid;
+  logic       [           CFG.num_banks-1:0][ PORT_IDX_W-1:0] mx_xc_port;
+  logic       [           CFG.num_banks-1:0][      SID_W-1:0] mx_xc_id;
   logic                                                       ex_valid;
   logic                                                       ex_exec;
   line_req_t                                                  ex_req;
@@ -448,6 +467,11 @@ module gib_bank #(
   assign rsp_avail = (hr_count < HitCntW'(HitDepth)) && (hw_count < HitCntW'(HitDepth)) &&
       (sc_count < ScCntW'(ScDepth));
 
+  // A fill at T4 that answered a memory error (the MSHR it releases failed): the tracking reads
+  // waiting for it are answered with its response, SLVERR unless DECERR
+  assign rq_mshr_fail = mf_en && d1_op.fill_resp != RESP_OKAY;
+  assign rq_mshr_fail_resp = (d1_op.fill_resp == RESP_DECERR) ? RESP_DECERR : RESP_SLVERR;
+
   gib_replay_queue #(
       .CFG(CFG)
   ) u_replay_q (
@@ -462,6 +486,8 @@ module gib_bank #(
       .wr_wait_idx   (rqw_wait_idx),
       .wr_lock       (rqw_lock),
       .wr_snp        (rqw_snp),
+      .wr_trk        (rqw_trk),
+      .wr_trk_new    (rqw_trk_new),
       .free_valid    (rqf_valid),
       .free_idx      (rqf_idx),
       .cam_line      (rqc_line),
@@ -479,7 +505,10 @@ module gib_bank #(
       .out_req       (rq_req),
       .out_src       (rq_src),
       .out_snp       (rq_snp),
+      .out_fresp     (rq_fresp),
       .mshr_release  (mshr_release),
+      .mshr_fail     (rq_mshr_fail),
+      .mshr_fail_resp(rq_mshr_fail_resp),
       .mshr_valid    (mshr_valid),
       .mshr_avail    (mc_free_count != '0),
       .mshr_soon     (fq_pop),
@@ -543,6 +572,7 @@ module gib_bank #(
       .rq_req           (rq_req),
       .rq_src           (rq_src),
       .rq_snp           (rq_snp),
+      .rq_fresp         (rq_fresp),
       .rq_pop           (rq_pop),
       .rq_free_count    (rq_free_count),
       .sc_valid         (sc_valid),
@@ -560,6 +590,8 @@ module gib_bank #(
       .rqw_snp          (rqw_snp),
       .rqw_wait_idx     (rqw_wait_idx),
       .rqw_lock         (rqw_lock),
+      .rqw_trk          (rqw_trk),
+      .rqw_trk_new      (rqw_trk_new),
       .rqf_valid        (rqf_valid),
       .rqf_idx          (rqf_idx),
       .rqc_line         (rqc_line),
@@ -647,6 +679,8 @@ module gib_bank #(
       .mx_arm_en        (mx_arm_en),
       .mx_dis_en        (mx_dis_en),
       .mx_keep_own      (mx_keep_own),
+      .mx_inv_en        (mx_inv_en),
+      .mx_inv_line      (mx_inv_line),
       .snp_lk_line      (snp_lk_line),
       .snp_lk_hit       (snp_lk_hit),
       .snp_lk_idx       (snp_lk_idx),
@@ -861,6 +895,7 @@ module gib_bank #(
       .inflight   (ea_inflight),
       .in_pipe    (ea_in_pipe),
       .ea_t4      (ea_t4),
+      .wake       (eager_wake),
       .t4_wrote   (mres.valid && mres.done && mres.wb),
       .wrote_q    (eager_wrote)
   );
@@ -955,6 +990,7 @@ module gib_bank #(
       .hr_slot      (hr_slot),
       .hr_resp      (hr_resp),
       .hr_halves    (hr_halves),
+      .hr_first     (hr_first),
       .hr_data      (hr_data),
       .hr_vb        (hr_vb),
       .hr_vb_idx    (hr_vb_idx),
@@ -1003,12 +1039,20 @@ module gib_bank #(
     for (int unsigned w = 0; w < Ways; w++) mf_way_oh[w] = (mf_way == WayW'(w));
   end
 
+  // Arm events of every bank (the monitor ignores this bank's own element)
+  for (genvar b = 0; b < CFG.num_banks; b++) begin : g_excl_arm_in
+    assign mx_xc_valid[b] = excl_arm_i[b].valid;
+    assign mx_xc_port[b]  = excl_arm_i[b].port;
+    assign mx_xc_id[b]    = excl_arm_i[b].axi_id;
+  end
+
   // The monitor's granule is the line: an armed {port, ID} succeeds with an exclusive write
   // anywhere in the line (Interfaces, exclusive accesses in a line request)
   gib_atomic_unit #(
       .CFG              (CFG),
       .LOCK_ENTRIES     (LockEntries),
-      .EXCL_MATCH_ACCESS(1'b0)
+      .EXCL_MATCH_ACCESS(1'b0),
+      .BANK_INDEX       (BANK_INDEX)
   ) u_atomic (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -1053,6 +1097,14 @@ module gib_bank #(
       .mx_first    (t4_req.byte_first),
       .mx_last     (t4_req.byte_last),
       .mx_size     (t4_req.size),
+      .mx_inv_en   (mx_inv_en),
+      .mx_inv_line (mx_inv_line),
+      .mx_xa_valid (excl_arm_o.valid),
+      .mx_xa_port  (excl_arm_o.port),
+      .mx_xa_id    (excl_arm_o.axi_id),
+      .mx_xc_valid (mx_xc_valid),
+      .mx_xc_port  (mx_xc_port),
+      .mx_xc_id    (mx_xc_id),
       .wdb_free_en (wdb_free_en),
       .wdb_free_idx(wdb_free_idx),
       .ex_valid    (ex_valid),
@@ -1086,6 +1138,7 @@ module gib_bank #(
       .hr_slot   (hr_slot),
       .hr_resp   (hr_resp),
       .hr_halves (hr_halves),
+      .hr_first  (hr_first),
       .hr_data   (hr_data),
       .hr_vb     (hr_vb),
       .hr_vb_idx (hr_vb_idx),
@@ -1161,11 +1214,12 @@ module gib_bank #(
     end else begin
       idle_q <= nq_empty && pq_empty && !req_i.valid && !tp_busy && !post_busy && rq_empty &&
           (mshr_valid == '0) && !fq_valid && (vb_count == '0) && !rsp_busy && !init_busy &&
-          evt_empty && wdb_empty && !at_busy && !mt_busy && !snp_busy;
+          evt_empty && wdb_empty && !at_busy && !mt_busy && !snp_busy && !excl_arm_o.valid;
     end
   end
 
   assign pwr.idle      = idle_q;
+  assign vb_in_use     = vb_valid;
   assign pwr.init_busy = init_busy;
 
   gib_bank_maint #(

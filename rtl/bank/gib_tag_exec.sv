@@ -11,10 +11,10 @@
 //   install), PLRU update, data RAM read address of the hit or victim way, MSHR allocation,
 //   merge and release, victim buffer allocation, replay queue write or free; hands it to D1.
 //   An atomic that allocates (its line fetch) writes its replay entry, waiting for that MSHR.
-//   It gives the exclusive monitor update of the final action (arm for an exclusive
-//   read that reads the line; disarm for a performed write or an atomic) and the release of a
-//   lock whose atomic replays here (at_cancel). A maintenance step pass cleans, invalidates or
-//   initialises its covered ways and reports its outcome to the step unit (mres).
+//   It gives the exclusive monitor update of the final action (arm: an exclusive read that
+//   reads the line; disarm: a performed write, an atomic, each way a maintenance invalidate
+//   clears) and the release of a lock whose atomic replays here (at_cancel). A maintenance
+//   step pass cleans, invalidates or initialises its covered ways and reports to mres.
 //   Way lockdown: ordinary allocation leaves the locked ways out; a lockdown fill and a fetch
 //   and lock allocate into locked ways that hold no window line; a cache-as-RAM zero-fill
 //   (ACT_CAR_FILL) takes an invalid locked way only, else turns into ACT_LOCK_ERR; maintenance
@@ -96,6 +96,8 @@ module gib_tag_exec #(
     output gib_bank_pkg::wait_e rqw_wait,
     output logic [gib_bank_pkg::WAIT_IDX_W-1:0] rqw_wait_idx,
     output logic rqw_lock,  // the new entry is a refetch's: it locks its line
+    output logic rqw_trk,  // a tracking read waiting for the fill of an MSHR of its line
+    output logic rqw_trk_new,  // that MSHR is allocated in this cycle (its own fetch)
     output logic rqf_valid,
     output logic [gib_bank_pkg::RQ_IDX_W-1:0] rqf_idx,
     // Tag write
@@ -154,7 +156,10 @@ module gib_tag_exec #(
     output logic at_fetch,
     output logic mx_arm_en,
     output logic mx_dis_en,
-    output logic mx_keep_own
+    output logic mx_keep_own,
+    // Exclusive monitor: the ways a maintenance invalidate makes invalid and their lines
+    output logic [CFG.num_ways-1:0] mx_inv_en,
+    output logic [CFG.num_ways-1:0][gib_pkg::LINE_ADDR_W-1:0] mx_inv_line
 );
 
   import gib_pkg::*;
@@ -626,25 +631,40 @@ module gib_tag_exec #(
   // fetches its line and keeps the atomic in the replay queue until that MSHR is released
   assign at_cancel = s4_op.valid && s4_op.act == ACT_ATOMIC && x.act != ACT_ATOMIC;
   assign at_fetch  = s4_op.valid && x.act == ACT_ALLOC && go && s4_op.req.op == OP_ATOMIC;
-  // An atomic's zero-fill installs its line and replays it: it then executes as a hit
-  logic car_at;
-  assign car_at = is_car && go && s4_op.req.op == OP_ATOMIC;
+  // An atomic's or a tracking read's zero-fill installs its line and replays it: the atomic then
+  // executes as a hit, the tracking read is answered by its hit under a grant
+  logic car_rp;
+  assign car_rp = is_car && go && (s4_op.req.op == OP_ATOMIC || coh_is_tracking(coh4));
 
   // Exclusive monitor, from the final action: an exclusive read that reads the line (hit,
   // merge or allocation) arms its {port, ID}; a performed write or an atomic disarms the line,
-  // keeping the writer's own entry except for an exclusive write
+  // keeping the writer's own entry except for an exclusive write. An update pass that writes
+  // an L1's dirty data disarms every entry of the line: the data holds a store made since the
+  // line's last snoop, and an exclusive read arms only after the snoop of a unique holder
   logic wr_act4;
   logic wr_done4;
+  logic upd_wr;  // an update pass writes an L1's dirty data (snoop filter, below)
   assign wr_act4 = (x.act == ACT_HIT_WRITE) || (x.act == ACT_MERGE) ||
       (((x.act == ACT_ALLOC) || (x.act == ACT_FULL_WR) || (x.act == ACT_CAR_FILL)) && go);
   assign wr_done4 = op_is_write(s4_op.req.op) && wr_act4;
   assign mx_arm_en = s4_op.valid && s4_op.req.op == OP_EXCL_READ &&
       (x.act == ACT_HIT_READ || x.act == ACT_MERGE || (x.act == ACT_ALLOC && go) ||
        (x.act == ACT_CAR_FILL && go) || x.act == ACT_VB_READ);
-  assign mx_dis_en = s4_op.valid && (wr_done4 || x.act == ACT_ATOMIC);
-  assign mx_keep_own = s4_op.req.op != OP_EXCL_WRITE;
+  assign mx_dis_en = s4_op.valid && (wr_done4 || x.act == ACT_ATOMIC || upd_wr);
+  assign mx_keep_own = (s4_op.req.op != OP_EXCL_WRITE) && !upd_wr;
   assign vict_valid = v_valid;
   assign vict_dirty = v_dirty;
+
+  // A maintenance invalidate (by line, by set and way, sweep) may discard data: every way it
+  // makes invalid disarms its line. Cleans and clean-invalidates (way shutdown included) write
+  // the data back and do not disarm.
+  always_comb begin
+    for (int unsigned w = 0; w < Ways; w++) begin
+      mx_inv_en[w] = is_mt && m_go && !fl_go && !mt_init && (mt_op == MOP_INVALIDATE) && m_wr[w];
+      mx_inv_line[w] =
+          line_of(CFG, LINE_ADDR_W'(entries[w][TagW-1:0]), s4_op.set, BANK_IDX_W'(BANK_INDEX));
+    end
+  end
 
   assign fill_tag = TagW'(tag_of(CFG, mf_line));
 
@@ -664,7 +684,6 @@ module gib_tag_exec #(
   logic              bi_go;  // a miss's victim is back-invalidated
   logic              trk_fetch;  // a tracking read's targetless fetch: waits for its MSHR
   logic              is_upd;
-  logic              upd_wr;
   entry_t            upd_e;
   logic   [Ways-1:0] upd_oh;
 
@@ -773,8 +792,8 @@ module gib_tag_exec #(
   // lookup that met a directory entry with bad parity
   assign snp_ev_filtered = s4_op.valid && (coh4 == COH_READ_ONCE || coh4 == COH_READ_SHARED ||
       coh4 == COH_READ_UNIQUE || coh4 == COH_CLEAN_UNIQUE || coh4 == COH_WRITE_UNIQUE) &&
-      x.act != ACT_REPLAY && x.act != ACT_DROP && !trk_fetch && !at_fetch && !s4_op.snp_err &&
-      !s4_op.snooped;
+      x.act != ACT_REPLAY && x.act != ACT_DROP && !trk_fetch && !at_fetch && !car_rp &&
+      !s4_op.snp_err && !s4_op.snooped;
   assign snp_ev_backinv = bi_go || m_bi || fl_bi;
   // A request that took a snoop entry is not counted as filtered when it goes ahead later
   assign rqw_snp = sn_go || bi_go;
@@ -946,21 +965,28 @@ module gib_tag_exec #(
 
   // Replay queue: write a replaying op, free the entry of a replayed op that went ahead
   assign rqw_valid     = (s4_op.valid && x.act == ACT_REPLAY && s4_op.src != SRC_MAINT) ||
-      at_fetch || car_at || trk_fetch;
+      at_fetch || car_rp || trk_fetch;
   assign rqw_has_entry = s4_op.has_entry;
   assign rqw_idx = s4_op.rq_idx;
   assign rqw_req = s4_op.req;
   // A refetch whose tag read was stale has not invalidated its way yet: it stays a refetch
   assign rqw_src = (s4_op.src == SRC_REFETCH && !stale) ? SRC_NEW : s4_op.src;
-  assign rqw_wait = (at_fetch || trk_fetch) ? WAIT_MSHR : car_at ? WAIT_NONE : x.wait_kind;
+  assign rqw_wait = (at_fetch || trk_fetch) ? WAIT_MSHR : car_rp ? WAIT_NONE : x.wait_kind;
   assign rqw_wait_idx = (at_fetch || trk_fetch) ? WAIT_IDX_W'(ma_idx) : x.wait_idx;
   // A refetch that replays here comes from the scrub queue and has no entry yet: the entry it
   // gets holds the line lock (a stale refetch that replays again keeps it)
   assign rqw_lock = s4_op.valid && x.act == ACT_REPLAY && s4_op.src == SRC_REFETCH &&
       !s4_op.has_entry;
   assign rqf_valid = s4_op.valid && s4_op.has_entry && x.act != ACT_REPLAY && !at_fetch &&
-      !car_at && !trk_fetch;
+      !car_rp && !trk_fetch;
   assign rqf_idx = s4_op.rq_idx;
+
+  // A tracking read waits for the fill of its line (its own fetch, or a pending MSHR it found at
+  // T3): if that fill fails, the replay queue marks the entry to be answered with the error
+  logic mshr_wait4;
+  assign mshr_wait4  = s4_op.valid && x.act == ACT_REPLAY && x.wait_kind == WAIT_MSHR;
+  assign rqw_trk     = trk_fetch || (mshr_wait4 && coh_is_tracking(coh4));
+  assign rqw_trk_new = trk_fetch;
 
   // Operation handed to D1
   always_comb begin
@@ -974,14 +1000,14 @@ module gib_tag_exec #(
     d1_op.fr = x.act == ACT_FILL && mf_ntgt != '0;
     d1_op.hr = x.act == ACT_HIT_READ || x.act == ACT_VB_READ || (x.act == ACT_RESP && s4_op.hr);
     d1_op.hr = d1_op.hr || (x.act == ACT_ATOMIC && s4_op.hr);
-    // A zero-fill answers its read or write unless it is an atomic (replayed); its error
-    // answers every request it holds room for
-    d1_op.hr = d1_op.hr || ((x.act == ACT_CAR_FILL) && s4_op.hr && !car_at) ||
+    // A zero-fill answers its read or write unless it is an atomic or a tracking read
+    // (replayed); its error answers every request it holds room for
+    d1_op.hr = d1_op.hr || ((x.act == ACT_CAR_FILL) && s4_op.hr && !car_rp) ||
         ((x.act == ACT_LOCK_ERR) && s4_op.hr);
     // A response-only pass answers what T3 gave it room for (a timed-out read: its read only)
     d1_op.hw = x.act == ACT_HIT_WRITE || x.act == ACT_FULL_WR ||
         (x.act == ACT_RESP && s4_op.hw) || x.act == ACT_ATOMIC ||
-        ((x.act == ACT_CAR_FILL) && s4_op.hw && !car_at) || ((x.act == ACT_LOCK_ERR) && s4_op.hw);
+        ((x.act == ACT_CAR_FILL) && s4_op.hw && !car_rp) || ((x.act == ACT_LOCK_ERR) && s4_op.hw);
     // A pass that replays or is dropped still writes the tags of the ways it invalidates
     // (refetch, parity error): younger tag reads of the set are stale until it leaves D2
     d1_op.sset = s4_op.sset && ((x.act != ACT_REPLAY && x.act != ACT_DROP) || (|inv_ways));

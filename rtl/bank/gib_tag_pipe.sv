@@ -64,6 +64,7 @@ module gib_tag_pipe #(
     input gib_pkg::line_req_t rq_req,
     input gib_bank_pkg::src_e rq_src,
     input logic rq_snp,
+    input gib_pkg::axi_resp_e rq_fresp,
     output logic rq_pop,
     input logic [gib_bank_pkg::RQ_IDX_W:0] rq_free_count,
     input logic sc_valid,
@@ -82,6 +83,8 @@ module gib_tag_pipe #(
     output logic rqw_snp,
     output logic [gib_bank_pkg::WAIT_IDX_W-1:0] rqw_wait_idx,
     output logic rqw_lock,
+    output logic rqw_trk,
+    output logic rqw_trk_new,
     output logic rqf_valid,
     output logic [gib_bank_pkg::RQ_IDX_W-1:0] rqf_idx,
     output logic [gib_pkg::LINE_ADDR_W-1:0] rqc_line,
@@ -178,6 +181,8 @@ module gib_tag_pipe #(
     output logic mx_arm_en,
     output logic mx_dis_en,
     output logic mx_keep_own,
+    output logic [CFG.num_ways-1:0] mx_inv_en,
+    output logic [CFG.num_ways-1:0][gib_pkg::LINE_ADDR_W-1:0] mx_inv_line,
     // Snoop unit: line lock and trigger check (T3), locked ways, allocation, entry read and
     // free (T4), update pass request (T1), events (T4)
     output logic [gib_pkg::LINE_ADDR_W-1:0] snp_lk_line,
@@ -438,6 +443,7 @@ module gib_tag_pipe #(
       .rq_req       (rq_req),
       .rq_src       (rq_src),
       .rq_snp       (rq_snp),
+      .rq_fresp     (rq_fresp),
       .rq_pop       (rq_pop),
       .rq_free_count(rq_free_count),
       .sc_valid     (sc_valid),
@@ -691,6 +697,8 @@ module gib_tag_pipe #(
       .rqw_wait         (rqw_wait),
       .rqw_wait_idx     (rqw_wait_idx),
       .rqw_lock         (rqw_lock),
+      .rqw_trk          (rqw_trk),
+      .rqw_trk_new      (rqw_trk_new),
       .rqf_valid        (rqf_valid),
       .rqf_idx          (rqf_idx),
       .ta_wr_en         (ta_wr_en),
@@ -742,7 +750,9 @@ module gib_tag_pipe #(
       .at_fetch         (at_fetch),
       .mx_arm_en        (mx_arm_en),
       .mx_dis_en        (mx_dis_en),
-      .mx_keep_own      (mx_keep_own)
+      .mx_keep_own      (mx_keep_own),
+      .mx_inv_en        (mx_inv_en),
+      .mx_inv_line      (mx_inv_line)
   );
 
   always_comb begin

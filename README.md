@@ -186,7 +186,9 @@ Built, and run end to end by the top-level tests in both configurations (`make t
   requests to a locked line wait for its release), atomics on misses and behind victims,
   illegal forms answered SLVERR without writing (R beats exactly when AWATOP[5] is set,
   reserved type-11 encodings included); exclusive monitor (`CFG.excl_entries` entries of {port, ID,
-  64-byte granule}, oldest replaced first) with EXOKAY.
+  64-byte granule}, oldest replaced first) with EXOKAY, one reservation per {port, ID} in the
+  whole cache (an arm clears the pair's entry in the other banks one cycle later), disarmed by
+  other masters' writes and by maintenance invalidates.
 - Maintenance: the engine (`rtl/maint/`) takes clean, invalidate and clean-invalidate by
   address range (split per bank), by set and way and for the whole cache, and way shutdown
   and power-up, from the register block; the banks take its steps in the tag pipeline after
@@ -278,10 +280,11 @@ Built, and run end to end by the top-level tests in both configurations (`make t
   ReadClean, ReadNotSharedDirty, ReadUnique, CleanUnique, MakeUnique, ReadOnce, ReadNoSnoop;
   WriteBack, WriteClean, Evict without W beats, WriteNoSnoop, WriteUnique, WriteLineUnique),
   with RRESP[3:2], RACK, WACK and the snoop channels AC, CR and CD (with CDPOISON) as flat
-  top-level ports; other ports' reads and writes are snooped on their behalf (ReadOnce,
-  WriteUnique). Per bank an inclusive directory of holder bits, a unique bit and parity per
-  way in its own 1R1W RAM read at T1 beside the tags (no stage added: read hits with the filter
-  on take 10 cycles); snoops (ReadClean, CleanInvalid) only to the ports whose bits are set;
+  top-level ports; other ports' reads and writes, exclusives and atomics included, are
+  snooped on their behalf (ReadOnce, WriteUnique). Per bank an inclusive directory of holder
+  bits, a unique bit and parity per way in its own 1R1W RAM read at T1 beside the tags (no
+  stage added: read hits with the filter on take 10 cycles); snoops (ReadClean,
+  CleanInvalid) only to the ports whose bits are set;
   dirty data returned over CD written into the line; snoop and grant entries that lock their
   line (other lines flow), a tracking read's grant held until its RACK; victim selection
   preferring lines no L1 holds and back-invalidation of held victims and of every line
@@ -482,11 +485,6 @@ and snoop filter chapter, Bank implementation); the first two block the release:
   word in a clean line) or a tag parity error is not back-invalidated: the directory loses
   the L1's copy, so a later write from another agent does not invalidate it (a stale L1 copy,
   a coherence failure).
-- A tracking read (ReadShared, ReadUnique, CleanUnique, MakeUnique) whose line fetch gets a
-  memory error fetches again, for as long as the memory answers errors, instead of answering
-  SLVERR (a hang while the error persists).
-- A tracking read of a line of an active cache-as-RAM window is answered without a grant and
-  without a directory update.
 - A maintenance pass that waits for a back-invalidation retries through T1 (no wait
   condition), and a snoop timeout during maintenance is only logged; a second snoop error
   event of one kind while one is pending in a bank is lost (counted once).
@@ -599,8 +597,6 @@ Weaknesses found and left:
 - A waiting flit with write data still blocks its port's later flits in the request crossbar
   (line data is not queued per bank); under sustained overload of one bank the per-port queues
   only delay the block. A regulated partition's misses beyond its cap wait in the replay queue.
-- `PFE_PF_USELESS` is not sent when a prefetched line is invalidated by maintenance or an
-  error (the maintenance chapter sends none).
 - Way lockdown: a fetch and lock retries at once while no MSHR above the demand reserve is
   free; `LOCK_WAYS` is not checked against a way shutdown in progress (software must not lock
   a way while it is shut down); a tag parity error in a window line loses it (the next access
