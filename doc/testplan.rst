@@ -904,7 +904,7 @@ the full-system random test.
 
 Cover points (``gib_tb_wbatch_cov`` bound to ``gib_mem_sr``; checked by ``make coverage``
 from ``dv/coverage/cover_points.txt``): a drain by each trigger as the chapter counts it
-(``BATCH_EN`` off, quiesce flush, maintenance writeback, level, hold time, read miss, lookup
+(``BATCH_EN`` off, quiesce flush, maintenance clean or writeback, level, hold time, read miss, lookup
 of a held victim), with the memory in self-refresh and awake, of one and of several held
 victims; self-refresh allowed with and without held victims; a reset on victims held in
 self-refresh; an eager clean.

@@ -1,15 +1,15 @@
 // gib_tb_wbatch_cov: functional coverage of write-back batching and DRAM self-refresh, bound
 // to gib_mem_sr of the design under the top-level testbench.
 //
-// Function: samples, in each cycle with a drain (the batch state leaving HOLD with a victim
-//   held), the trigger as the write-back batching chapter counts it (the first of forced,
-//   level, hold time, read; forced split into batching off, quiesce flush and a maintenance
-//   writeback, read into a miss request and a lookup of a held victim), whether the memory was
-//   in self-refresh (mem_sr_active) and how many victims were held; in each cycle in which
-//   mem_sr_allow rises, whether victims were held (self-refresh entered over held victims); a
-//   reset that falls on held victims while the memory is in self-refresh; an eager clean. These
-//   are test plan cover points of the feature, observed only and never used as expected
-//   values. Read the bins from the coverage database (--coverage-user).
+// Function: samples, in each cycle with a drain (the batch state leaving HOLD with a victim held),
+//   the trigger as the write-back batching chapter counts it (the first of forced, level, hold
+//   time, read; forced split into batching off, quiesce flush and maintenance (a clean running or a
+//   maintenance writeback), read into a miss request and a lookup of a held victim), whether the
+//   memory was in self-refresh (mem_sr_active) and how many victims were held; in each cycle in
+//   which mem_sr_allow rises, whether victims were held (self-refresh entered over held victims); a
+//   reset that falls on held victims while the memory is in self-refresh; an eager clean. These are
+//   test plan cover points of the feature, observed only and never used as expected values. Read
+//   the bins from the coverage database (--coverage-user).
 // Latency, handshakes: observes only.
 module gib_tb_wbatch_cov #(
     parameter int unsigned NB = 4,
@@ -23,6 +23,7 @@ module gib_tb_wbatch_cov #(
     input logic                  any_held,
     input logic                  batch_en,
     input logic                  wb_flush,
+    input logic                  maint_drain,
     input logic [NB-1:0]         miss_valid,
     input logic [NB-1:0]         vb_probe,
     input logic [NB-1:0]         vb_level,
@@ -83,7 +84,7 @@ module gib_tb_wbatch_cov #(
     for (int unsigned b = 0; b < NB; b++) held_sum += 32'(vb_held_cnt[b]);
     if (!batch_en) trigger = TR_BATCH_OFF;
     else if (wb_flush) trigger = TR_FLUSH;
-    else if (|vb_forced) trigger = TR_MAINT;
+    else if (maint_drain || (|vb_forced)) trigger = TR_MAINT;
     else if (|vb_level) trigger = TR_LEVEL;
     else if (hold_expired) trigger = TR_HOLD;
     else if (|miss_valid) trigger = TR_MISS;
@@ -116,6 +117,7 @@ bind gib_mem_sr gib_tb_wbatch_cov #(
     .any_held     (any_held),
     .batch_en     (wb_cfg.batch_en),
     .wb_flush     (wb_flush),
+    .maint_drain  (maint_drain),
     .miss_valid   (miss_valid),
     .vb_probe     (vb_probe),
     .vb_level     (vb_level),

@@ -395,41 +395,61 @@ Synthesis (ASAP7, clock 2 ns, timed before placement without wire parasitics):
   directed write/read sequence on port 0 matches.
 
 Layout (`make pnr-unit UNIT=<unit>`, smallest configuration, stock OpenROAD flow, timed after
-routing with extracted parasitics at both corners). Each run is of the tree it names; the
-rows of earlier trees are of units that have changed since (storage by shape; the memory
-interface and register block by the next-release features; the response crossbar by the
-registered requests and the single-half returns):
+routing with extracted parasitics at both corners). Constraints (`syn/gib_l2c.sdc`): input and
+output delays of 30% of the period as the maximum and, as the minimum, a hold budget between
+units (inputs 30 ps, the fastest flop's clock-to-Q; outputs held 50 ps; 20 ps left for the skew
+between units' clocks), counted from the clock at a register of the unit, so that a path
+between two units laid out apart is hold-checked in two halves that compose; the prefetcher's
+`clk_hint` a clock of its own with `clk`'s waveform; the power controller's gated clock outputs
+generated clocks; the clk/pclk crossings false paths only into the synchronizers' first flops,
+and each APB handshake data word bounded to one destination period
+(`set_max_delay -ignore_clock_latency`, reason in the file). The timing report
+(`syn/sta_corners.tcl`, `syn/summary.sh`) fails on any unclocked register pin, unconstrained
+endpoint, pin with several clocks, generated clock without a source or combinational loop, and
+on a missing or unparsed report line. `make pnr-units` lays out every unit of the top, the
+maintenance engine (`maint_engine`) and the power and quiesce controller (`pwr_ctrl`) included,
+and stops before any layout if an instance of the top is in no unit.
+
+Rows of "this tree" are of the RTL of this release with these constraints; the older rows were
+timed with the previous constraints (minimum port delays equal to the maximum, the APB
+crossings removed by an asynchronous clock group, no check for unclocked registers), and their
+units have changed since (storage by shape; the memory interface and register block by the
+next-release features; the victim buffer, the response buffers, the atomics unit and the tag
+pipeline by the snoop filter and this release's repairs):
 
 | unit | tree | cells | result | setup WC / BC | hold WC / BC |
 |---|---|---|---|---|---|
+| power and quiesce controller (`pwr_ctrl`, die sized for its 2,888 pins) | this tree | 656 | routed, 0 router violations, 0 antenna violations, checks 0 | +652.8 / +733.4 ps | +50.1 / +7.5 ps |
+| maintenance engine (`maint_engine`) | this tree | 2,022 | routed, 0 router violations, 0 antenna violations, checks 0 | +552.9 / +678.4 ps | +45.9 / +19.3 ps |
+| response crossbar (`rsp_xbar`; its logic is this tree's, run before the repairs changed its comments) | this tree | 1,074 | routed, 0 router violations, 0 antenna violations, checks 0 | +392.3 / +597.3 ps | +48.3 / +14.5 ps |
 | memory interface (`mem_if`) | previous release | 8,602 | routed, 0 router violations | +453.7 / +636.5 ps | +92.2 / +46.8 ps |
 | register block (`regs`, clk and pclk) | previous release | 13,531 | routed, 0 router violations | +1,020.5 / +1,208.6 ps | +89.0 / +45.4 ps |
 | request crossbar (`req_xbar`, die sized for its 3,029 pins) | previous release | 5,159 | routed, 0 router violations | +303.0 / +558.7 ps | +107.1 / +53.1 ps |
-| response crossbar (`rsp_xbar`) | this release's first tree | 1,071 | routed, 0 router violations | +361.7 / +584.0 ps | +125.2 / +59.6 ps |
-| response crossbar (`rsp_xbar`, read returns of single halves) | this tree | 1,074 | routed, 0 router violations, 0 antenna violations | +392.3 / +597.3 ps | +125.2 / +59.6 ps |
 | victim buffer (`victim_buffer`, a part of the bank) | this release's tree before the snoop filter and served victim reads | 2,288 | routed, 0 router violations, 0 antenna violations | +479.2 / +654.6 ps | +93.8 / +48.0 ps |
 | atomics and exclusives unit (`atomic_unit`, a part of the bank) | the same tree | 15,056 | routed, 0 router violations | +330.1 / +586.5 ps | +99.1 / +46.5 ps |
 | response buffers (`bank_rsp`, a part of the bank) | the same tree | 11,686 | routed, 0 router violations, 0 antenna violations | +468.6 / +644.2 ps | +98.7 / +40.2 ps |
 | tag pipeline with tag and LRU arrays (`tag_pipe`, a part of the bank) | the same tree | 10,581 | routed, 0 router violations, 0 antenna violations; FAIL on setup (213 endpoints) | -283.7 / +287.3 ps | +82.2 / +26.0 ps |
 
-The port (this release's first tree, 2 cores) was stopped in detailed routing after about
-three hours, and the prefetcher (with the hint table) after global routing, to free the
-machine for CI. The memory
-interface with the regulator (27,630 cells after synthesis, setup +441.3 / +625.9 ps and hold
-+98.8 / +49.4 ps before placement, the previous release's final RTL) was killed by the
-machine's memory limit in detailed routing after 1 h 53 min (7.7 GB, beside the other
-engineers' builds), so it has no routed figure. The bank's parts are layout units of their
-own (`make pnr-unit UNIT=tag_pipe`, `data_array`, `bank_post`, `mshr_file`, `victim_buffer`,
-`bank_rsp`, `atomic_unit`); four were laid out in this session, one after the other, on a
-copy of the tree as it stood before the snoop filter was merged (rows above). The tag
-pipeline routes clean but misses setup at the slow corner by 283.7 ps on 213 endpoints: its
-ports have no flops (Known issues), so its worst paths run from the configuration and
-way-power inputs through the T4 decisions to its outputs, and the flow's input and output
-delays take most of the clock. `data_array`, `bank_post`, `mshr_file` and the memory
-interface were queued after them and stopped before they started, to leave the machine to CI;
-they have no figure. The victim buffer and the response buffers have changed since (reads
-served from held victims). The snoop filter's units (the snoop crossbar, the directory and snoop unit in
-the bank's tag pipeline, the port's snoop channels) were not synthesized.
+Runs on this tree that did not finish (stopped to leave the machine to CI; no routed figure):
+the atomics unit (15,984 cells) in its first detailed-routing pass (80% done, 3,383 violations
+still open; +244.5 ps setup and +15.0 ps hold estimated after global routing); the register
+block (24,587 cells; 1,527 hold buffers placed by clock tree synthesis; +583.1 ps setup and
++15.0 ps hold estimated after it) in global routing; the tag pipeline (13,077 cells) in pin
+placement, after synthesis -688.4 ps setup at the slow corner on 713 endpoints (worst: from the
+input `way_live[3]` through the T4 decisions to the output `d1_op`, 32 cells; -412.5 ps into the
+tag RAM's write data), so it would fail setup: its ports have no flops (Known issues). The
+prefetcher's synthesis on this tree's constraints (66,589 cells): every hint-table flop clocked
+by `clk_hint` and constrained, setup +257.8 / +589.0 ps, hold -2.8 / -11.0 ps before hold
+repair; not laid out (its 66,589 cells need about 18 GB, more than the machine leaves beside
+the other builds). Not laid out on this tree: the port, the memory interface, the response
+buffers, the request and snoop crossbars and the bank's other parts; the whole top was not
+synthesized or timed with these constraints (`make synth`). In earlier sessions the port (this
+release's first tree) was stopped in detailed routing after about three hours, the prefetcher
+after global routing, and the memory interface with the regulator (27,630 cells) was killed by
+the machine's memory limit in detailed routing. OpenROAD repairs hold before routing only
+(15 ps margin); the fast-corner hold margins of the routed runs above are 7.5 to 19.3 ps. The
+snoop filter's units (the snoop crossbar, the directory and snoop unit in the bank's tag
+pipeline, the port's snoop channels) were not synthesized.
 
 Verification figures (`.ci/run` on a clean clone with an empty HOME, on this machine's 8
 cores):
@@ -575,10 +595,12 @@ Targets and sign-off not met or not measured:
   largest, the MSHR file, 33,372), but 33,390 cells of the bank's own logic (write data buffer,
   replay queue, event and input queues) belong to no part, so the bank is laid out whole; the
   prefetcher is 66,531 cells, 6,531 over, its delta table holding 4,554 of its 10,770 flops.
-- `make pnr` is not complete: the response crossbar, the victim buffer, the atomics unit and
-  the response buffers route clean, the tag pipeline routes but misses setup (-283.7 ps, its ports have no flops);
-  the other parts of the bank, the bank's own logic, the port, the prefetcher, the memory
-  interface, the register block and the snoop crossbar have no routed figure on this tree
+- `make pnr` is not complete: on this tree and its constraints the power and quiesce
+  controller, the maintenance engine and the response crossbar route clean with no negative
+  slack at either corner; the tag pipeline would fail setup (-688.4 ps after synthesis, its
+  ports have no flops); the atomics unit and the register block were stopped before routing
+  finished; the port, the memory interface, the prefetcher, the request and snoop crossbars,
+  the bank's other parts and the bank's own logic have no routed figure on this tree
   (Layout). `make gls` passes on the synthesized netlist of the smallest configuration
   (`GLS_STAGE=synth`, the previous tree), not on a routed one.
 - Main configuration timing: not measured on this tree. Two attempts: the previous session's
