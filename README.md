@@ -326,15 +326,15 @@ Built, and run end to end by the top-level tests in both configurations (`make t
 
 Each figure is printed and checked by the test named, in the main configuration
 (`datacenter_nvme`), run with `make test-one T=<name>` (or as part of `make test`); the figures
-below are those printed in the CI run of this tree before its last three fixes (`.ci/run` on a
-clean clone, coverage-instrumented models; see Verification figures), in which every figure
-test named here passed except `top_perf_vahint` and `top_perf_wbatch` (known failing):
+below are those printed in the CI run of this tree (`.ci/run` on a clean clone,
+coverage-instrumented models; see Verification figures), in which every figure test named here
+passed except `top_perf_vahint` and `top_perf_wbatch` (known failing):
 
 | figure | target (requirements) | measured | test |
 |---|---|---|---|
 | read hit latency, AR handshake to first R beat, idle cache | at most 10 cycles | 10 cycles (worst over every port and bank) | `top_perf_hit_latency` |
 | hit bandwidth, four ports, line reads over all banks | at least 85% of peak | 1.000 of peak on each port | `top_perf_hit_bw` |
-| miss bandwidth on the master R channel, 150-cycle memory | at least 24 B/cycle | 25.40 B/cycle | `top_perf_miss_bw` |
+| miss bandwidth on the master R channel, 150-cycle memory | at least 24 B/cycle | 25.45 B/cycle | `top_perf_miss_bw` |
 | write throughput, four ports of full-line writes to resident lines | at least the 1.000 lines/cycle of the design before the write data buffer | 1.000 lines/cycle (W-channel peak) | `top_perf_wr_bw` |
 | prefetch benefit on the project's four-core kernel (`dv/tests/cases/`) | demand misses down at least 40%, accuracy at least 70% | 42.7% fewer demand misses at 99.3% accuracy (prefetcher on its gated clock); two more seeds of the kernel 43.1% at 99.0% and 42.5% at 99.1% | `top_perf_prefetch`, `top_perf_prefetch_k1`, `top_perf_prefetch_k2` |
 | read hit latency of every burst shape (WRAP from every beat, INCR from every beat), idle cache, every port and bank | at most 10 cycles | 10 cycles (smallest configuration also 10) | `top_wbpwr_hit_wrap`, `top_wbpwr_hit_wrap_client` |
@@ -350,9 +350,9 @@ test named here passed except `top_perf_vahint` and `top_perf_wbatch` (known fai
 | single-beat read hits to one bank from four ports | one a cycle, as before the response path redesign (the test's floor 0.95) | 1.000 lines a cycle (smallest configuration also 1.000) | `top_perf_hit_narrow`, `top_perf_hit_narrow_client` |
 | read of a line that a maintenance clean is writing back, write response held 800 cycles | at most the read hit latency, 10 cycles | 10 cycles (smallest configuration also 10) | `top_maint_clean_read`, `top_maint_clean_read_client` |
 | self-refresh exits on the bursty workload, batching on against off (write-back batching chapter) | at most half, residency up | 42 with batching off, 6 on (0.143); residency 97,077 to 105,540 cycles; smallest configuration 59 to 21 | `top_perf_wbatch` (known failing on its stricter victim-buffer check, see Known issues) |
-| read of a held victim's line, DRAM in self-refresh (write-back batching chapter; measured with `make test-one` on this tree, not in the CI run) | at most the read-hit target plus two, 12 cycles, no DRAM exit | 12 cycles (smallest configuration also 12) | `top_wbatch_serve`, `top_wbatch_serve_client` |
+| read of a held victim's line, DRAM in self-refresh (write-back batching chapter) | at most the read-hit target plus two, 12 cycles, no DRAM exit | 12 cycles (smallest configuration also 12) | `top_wbatch_serve`, `top_wbatch_serve_client` |
 | read hit latency with the snoop filter on, ReadShared, ReadOnce and a DMA read (snoop filter chapter) | at most 10 cycles | 10 cycles (smallest configuration also 10) | `top_snoop_hit_latency`, `top_snoop_hit_latency_client` |
-| snoops per non-coherent (DMA) write and share of shareable writes that needed no snoop, random coherent traffic (snoop filter chapter; printed, no target) | reported | 0.67 snoops a write, 59.4% without a snoop (smallest configuration 0.14, 85.9%) | `top_snoop_random`, `top_snoop_random_client` |
+| snoops per non-coherent (DMA) write and share of shareable writes that needed no snoop, random coherent traffic (snoop filter chapter; printed, no target) | reported | 0.65 snoops a write, 63.3% without a snoop (smallest configuration 0.16, 83.6%) | `top_snoop_random`, `top_snoop_random_client` |
 | cross-page prefetch with hints against the page-limited prefetcher | at least 25% fewer demand misses, accuracy at least 70% (hint chapter) | 4.6% at 100% (four-core strides, missed); 31.4% at 100% (wide strides) | `top_perf_vahint`, `top_perf_vahint_wide` |
 
 Synthesis (ASAP7, clock 2 ns, timed before placement without wire parasitics):
@@ -454,25 +454,26 @@ pipeline, the port's snoop channels) were not synthesized.
 Verification figures (`.ci/run` on a clean clone with an empty HOME, on this machine's 8
 cores):
 
-- The run on this tree (before only README edits): `make elab` 2 of 2, `make lint` 92 of 92,
-  `make formal` 7 of 7 (bank credits, MSHR allocator, prefetch buffer, Q-channel states,
-  weighted crossbar arbiter, FIFO data order, round-robin arbiter); `make test`
-  (coverage-instrumented models) 501 passed, 0 failed, 5 known failing; `make coverage`: lines
-  98.9%, branches 98.2% of `rtl/` (every exclusion reasoned in `dv/coverage/exclusions.txt`),
-  test-plan cover points 55 of 55 hit, PASS; `make mutants` 46 killed, 2 proved equivalent
-  (SymbiYosys miters, `dv/mutants/equiv.sh`), 1 waived with its reason, none survived (49
-  deliberate one-line faults, `dv/mutants/rtl.tsv` 30 over the units with 15 in control logic
-  and `dv/mutants/cells.tsv` 19 in the common cells, each applied to a copy only). CI passed.
-- The run before it, on the tree before its last fix, failed two register unit tests,
-  `regs_random_p73` and `regs_random_p10_client`: the new snoop registers changed the random
-  stream, which then wrote a way lockdown register that the unit test's model keeps at its
-  reset value. The random test now only reads that range (the lockdown tests check its writes
-  at the top level).
+- The run on this tree before its last fix (the write-back batching coverage module) and
+  README edits: `make elab` 2 of 2, `make lint` 92 of 92, `make formal` 7 of 7 (bank credits,
+  MSHR allocator, prefetch buffer, Q-channel states, weighted crossbar arbiter, FIFO data
+  order, round-robin arbiter); `make test` (coverage-instrumented models) 539 passed, 0
+  failed, 5 known failing; `make coverage`: lines 98.9%, branches 98.1% of `rtl/` (every
+  exclusion reasoned in `dv/coverage/exclusions.txt`), test-plan cover points 54 of 55: FAIL,
+  the drain by a maintenance trigger was never hit, since a clean now forces the drain from its
+  first cycle and the coverage module classified only a maintenance writeback's trigger;
+  `make mutants` 46 killed, 2 proved equivalent (SymbiYosys miters, `dv/mutants/equiv.sh`), 1
+  waived with its reason, none survived (49 deliberate one-line faults, `dv/mutants/rtl.tsv`
+  30 over the units with 15 in control logic and `dv/mutants/cells.tsv` 19 in the common
+  cells, each applied to a copy only). CI failed on that cover point alone. The coverage
+  module now counts a running clean's drain as the maintenance trigger; checked with
+  `make test-one T=top_wbpwr_clean_held_client TEST_COV=1` (the bin `cp_trigger.maint` hit),
+  not with a whole CI run.
 - Verilator counts statements in procedural blocks and `?:` arms only, not continuous
   assignments; toggle coverage is not measured.
-- CI time of the passing run: 739 s for the first target and 422 s for `make mutants`, about
-  1,330 s from start to end on 8 cores (the earlier run, beside a layout: 1,039 s and 480 s),
-  inside the half-hour aim there. It was not measured on two cores.
+- CI time of that run: 1,554 s for the first target and 637 s for `make mutants`, 36.5
+  minutes from start to end on 8 cores, the first 20 minutes beside two layouts: over the
+  half-hour aim. It was not measured on two cores.
 
 ## Known issues
 
@@ -620,8 +621,8 @@ Targets and sign-off not met or not measured:
   pair across a crossbar: either costs a cycle and the read hit latency is at its 10-cycle
   limit (crossbar chapter, Decision); no path runs from one unit's state through the crossbar
   into another unit's RAM pins.
-- CI time: about 1,330 s on 8 cores (Verification figures); the aim is for two cores, where
-  it was not measured, so it is taken as missed there.
+- CI time: 36.5 minutes on 8 cores beside two layouts (Verification figures), over the
+  half-hour aim; not measured on two cores.
 - Whole-cache clean of a clean cache: 264 cycles for the 256 sets of a bank, exactly the
   maintenance chapter's limit of sets + 8 cycles (`top_maint_whole`); back-to-back atomics
   run at exactly the floor of one per four cycles, with no margin.
@@ -698,6 +699,10 @@ Behaviour to know:
 
 - Clock gating is on after reset (`cg_enable` = 1, 8 idle cycles); retention on long idle is
   off; the quiesce policy keeps dirty lines in retention unless `q_clean_first` is set.
+- A maintenance clean or clean-invalidate reports DONE only after the write responses of
+  the writebacks it waits for, the victims held by write-back batching included, so a memory
+  that holds back B holds back DONE (maintenance chapter).
+- An AXI5 atomic on a coherent port takes no RACK; every read does (integration chapter).
 - A dirty line with a poisoned word fails every atomic to it (SLVERR) until a write covers
   the word (atomics chapter).
 - `qactive` is combinational from `s_arvalid`/`s_awvalid` (the Q-channel rule that QACTIVE
