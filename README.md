@@ -443,7 +443,7 @@ by `clk_hint` and constrained, setup +257.8 / +589.0 ps, hold -2.8 / -11.0 ps be
 repair; not laid out (its 66,589 cells need about 18 GB, more than the machine leaves beside
 the other builds). Not laid out on this tree: the port, the memory interface, the response
 buffers, the request and snoop crossbars and the bank's other parts; the whole top was not
-synthesized or timed with these constraints (`make synth`). In earlier sessions the port (this
+synthesized or timed with these constraints (`make synth`). On earlier trees the port (this
 release's first tree) was stopped in detailed routing after about three hours, the prefetcher
 after global routing, and the memory interface with the regulator (27,630 cells) was killed by
 the machine's memory limit in detailed routing. OpenROAD repairs hold before routing only
@@ -604,9 +604,9 @@ Targets and sign-off not met or not measured:
   the bank's other parts and the bank's own logic have no routed figure on this tree
   (Layout). `make gls` passes on the synthesized netlist of the smallest configuration
   (`GLS_STAGE=synth`, the previous tree), not on a routed one.
-- Main configuration timing: not measured on this tree. Two attempts: the previous session's
-  run was stopped in technology mapping, and this tree's run was killed by the machine's
-  memory limit in technology mapping beside a layout; the best figure is the previous
+- Main configuration timing: not measured on this tree. Two attempts on earlier trees: one
+  run was stopped in technology mapping, the other killed by the machine's memory limit in
+  technology mapping beside a layout; the best figure is the previous
   release's -631.2 ps, whose path (the response buffer) is redesigned since. The smallest
   configuration meets setup before placement, by +18.5 ps on a 42-level path from the tag
   pipeline's T4 register through the atomics lock compare and the MSHR decision into the
