@@ -48,6 +48,8 @@
 #                          t_DEFINES := NAME NAME=VALUE  (optional; passed as -DNAME...)
 #                          t_TIMEOUT := seconds          (optional; else TEST_TIMEOUT)
 #                          SYSTEM_TESTS += t  instead of TESTS: run by make test-system only
+#                          $(eval $(call dvtop_pair,name,args[,client args])): a top-level
+#                          test in both configurations (defined below)
 #                        A testbench chooses its test (and any port, index or mode) at run time
 #                        from t_ARGS, so that all its tests share one build per configuration;
 #                        t_DEFINES or other files make another build, and cost one.
@@ -64,6 +66,21 @@ CONFIGS := datacenter_nvme dramless_client
 LINT_MK ?= $(wildcard lint/mk/*.mk)
 TEST_MK ?= $(wildcard dv/tests/mk/*.mk)
 KNOWN_FAILING ?= dv/tests/known_failing.txt
+# A top-level test (testbench tb_gib_l2c, the shared build of dv/tests/mk/dvtop.mk) in both
+# configurations: top_<name> in datacenter_nvme (seed 1) and top_<name>_client in
+# dramless_client (seed 2). $(1) name without top_, $(2) run-time arguments before the seed,
+# $(3) the smallest configuration's if they differ. Defined before the fragments that call it.
+define dvtop_pair
+TESTS += top_$(1) top_$(1)_client
+top_$(1)_TOP           := tb_gib_l2c
+top_$(1)_FILES          = $$(DVTOP_FILES)
+top_$(1)_ARGS          := $(2) +seed=1
+top_$(1)_CONFIG        := datacenter_nvme
+top_$(1)_client_TOP    := tb_gib_l2c
+top_$(1)_client_FILES   = $$(DVTOP_FILES)
+top_$(1)_client_ARGS   := $(or $(3),$(2)) +seed=2
+top_$(1)_client_CONFIG := dramless_client
+endef
 -include $(LINT_MK)
 -include $(TEST_MK)
 include syn/syn.mk
