@@ -150,6 +150,7 @@ package gib_tb_pkg;
   `include "dv/top/tests/gib_test_system_coh_new.sv"
   `include "dv/top/tests/gib_test_snperr_new.sv"
   `include "dv/top/tests/gib_test_snqch_new.sv"
+  `include "dv/top/tests/gib_test_recount_new.sv"
   /* verilator lint_on WIDTHTRUNC */
   /* verilator lint_on WIDTHEXPAND */
 
@@ -579,6 +580,7 @@ package gib_tb_pkg;
         if (t_snoop == null) t_snoop = new_syscoh_test(name, env);
         if (t_snoop == null) t_snoop = new_snperr_test(name, env);
         if (t_snoop == null) t_snoop = new_snqch_test(name, env);
+        if (t_snoop == null) t_snoop = new_recount_test(name, env);
         return t_snoop;
       end
     endcase
