@@ -9,10 +9,10 @@
 //   drains one a cycle. Performance pulses leave when the pass is past D2 (a read hit that
 //   becomes a refetch there withdraws its hit). The dirty-line count follows the tag
 //   writes (a line made dirty, a dirty victim evicted); victims in the buffer are not counted.
-//   After a tag parity error the count cannot be trusted: clean stays low until a whole-bank
-//   sweep (clean, invalidate or clean-invalidate) ends that left no line for lockdown and
-//   during which no line was made dirty in a set with no pass of the sweep still to come
-//   (maint_set_pend low): no dirty line is then in the tags, so the count restarts at 0.
+//   A whole-bank sweep that leaves no dirty line in the tags recounts: the count restarts at
+//   0, clearing a count that a tag parity error made untrustworthy. It must leave no line for
+//   lockdown, have no cache-as-RAM window active at any time (a clean skips window lines,
+//   dirty ones too) and see no line made dirty in a set with no pass of it still to come.
 // Latency: an event in cycle k leaves at k+1 at the earliest; a T4 perf pulse in cycle k is on
 //   perf_o in k+3; clean registered.
 // Handshakes: pf_event_o, err_o, perf_o valid only (their sinks take every event).
@@ -46,6 +46,7 @@ module gib_bank_evt #(
     input logic maint_done,
     input logic maint_done_locked,
     input logic maint_set_pend,  // a step pass of the set that T4 writes is still to come
+    input logic win_active,  // some cache-as-RAM window is active (any CAR_CTRL(n).EN)
     // Outputs
     gib_pf_event_if.src pf_event_o,
     gib_err_if.src err_o,
@@ -81,6 +82,7 @@ module gib_bank_evt #(
   logic suspect_q;  // the dirty-line count may be low (tag parity error)
   logic sweep_q;  // the operation running is a whole-bank sweep
   logic dirty_behind_q;  // a line was made dirty in a set the sweep had finished
+  logic win_seen_q;  // a cache-as-RAM window was active since the sweep was taken
   logic recount;  // the sweep ends with no dirty line left in the tags
 
   // Index 0 is the older event of a cycle
@@ -147,22 +149,30 @@ module gib_bank_evt #(
   // cleans every dirty line it finds in its set (issued again while one remains). A line made
   // dirty while a pass of its set is still to come is found by that pass (gib_bank_maint,
   // t4_set_pend), so it is not left dirty; a line made dirty in a set the sweep has finished,
-  // or when the sweep ends, may be. Without such a line and with no locked line left (a window
-  // line stays dirty), the tags hold no dirty line when the sweep ends.
+  // or when the sweep ends, may be. A clean pass leaves the window lines of its set (dirty
+  // from their zero-fill), and an invalidate or clean-invalidate reports the lines it leaves
+  // for lockdown (maint_done_locked). A window made active or released while the sweep runs
+  // changes which lines the later passes skip, so a window active in any cycle from the take
+  // to the done, that cycle included, keeps the sweep from recounting. Without all of these,
+  // the tags hold no dirty line when the sweep ends.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sweep_q        <= 1'b0;
       dirty_behind_q <= 1'b0;
+      win_seen_q     <= 1'b0;
     end else if (maint_take) begin
       sweep_q        <= maint_take_sweep;
       dirty_behind_q <= 1'b0;
+      win_seen_q     <= win_active;
     end else begin
       if (dirty_inc && !maint_set_pend) dirty_behind_q <= 1'b1;
+      if (win_active) win_seen_q <= 1'b1;
       if (maint_done) sweep_q <= 1'b0;
     end
   end
 
-  assign recount = maint_done && sweep_q && !dirty_behind_q && !dirty_inc && !maint_done_locked;
+  assign recount = maint_done && sweep_q && !dirty_behind_q && !dirty_inc && !maint_done_locked &&
+      !win_seen_q && !win_active;
 
   // Dirty lines held in the tag arrays (victims in the buffer are no longer counted)
   always_ff @(posedge clk) begin
