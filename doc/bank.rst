@@ -842,9 +842,17 @@ The dirty-line count follows the tag writes (a line made dirty, a dirty victim e
 and gives ``pwr.clean``; a dirty line lost to a tag parity error is not subtracted, so the
 count may stay high, never low. After a tag parity error the count cannot be trusted
 (:doc:`errors`, note 2): ``pwr.clean`` then stays low until a whole-bank sweep (clean,
-invalidate or clean-invalidate) ends that left no line for lockdown (``done.locked`` clear)
-and during which no line was made dirty in a set the sweep had finished; the tags then hold
-no dirty line, so the count restarts at 0 and ``clean`` rises. A set is not finished while
+invalidate or clean-invalidate) ends that recounts. A sweep recounts when it ends with no
+dirty line left in the tags, which the bank knows from three conditions: it left no line
+for lockdown (``done.locked`` clear); no cache-as-RAM window was active (any
+``CAR_CTRL(n).EN``) in any cycle from the cycle the bank took the operation to the cycle of
+its completion, both included; and no line was made dirty in a set the sweep had finished.
+The window condition is needed because a clean pass leaves the window lines of its set, dirty
+ones included, out of its covered ways and reports no status for them (:doc:`lockdown`,
+Maintenance); a window made active or released during the sweep changes which lines the later
+passes leave. A sweep that recounts restarts the count at 0, whether or not a tag parity
+error came before it, and ``clean`` rises; a sweep that does not recount leaves the count as
+it is, exact or suspect (so dirty window lines stay counted). A set is not finished while
 a pass of the sweep over it is still to come (``t4_set_pend`` of the step unit, for the set
 that T4 writes): the cursor has not issued it, or a re-issue queue entry or a pass in T2 or
 T3 holds it. That pass reads the tags after the write (one in T1 to T3 meets the writing

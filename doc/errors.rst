@@ -103,8 +103,10 @@ Note 2. **Decision:** the dirty bit of an entry that fails parity cannot be trus
 bank cannot keep its dirty-line count exact. After a tag parity error the bank reports
 ``clean`` low until a whole-bank sweep has recounted the dirty lines: a clean, invalidate
 or clean-invalidate sweep of the bank during which no line was made dirty in a set it had
-finished and which left no line for lockdown ends with no dirty line in the tags, and the
-count restarts at 0 (:doc:`bank`, Events, status and power). Quiesce never skips a sweep that a lost count would have needed; a
+finished and no cache-as-RAM window was active, and which left no line for lockdown, ends
+with no dirty line in the tags, and the count restarts at 0 (:doc:`bank`, Events, status
+and power). While a window is active no sweep recounts, so the bank stays not clean until a
+sweep after the windows' release. Quiesce never skips a sweep that a lost count would have needed; a
 clean-first quiesce runs its whole-cache clean at most once (:doc:`power`), and with the
 ports held that sweep is such a recount.
 

@@ -507,6 +507,12 @@ valid line and the table says ``LOCKED``, the bank reports ``locked`` with its c
 ``MAINT_STATUS.LOCKED``. The quiesce clean and the way shutdown sweep follow the clean and
 clean-invalidate rows with *I* = 0 (a shutdown way is never locked, below).
 
+A skipped window line stays dirty and stays in its bank's dirty-line count: ``PWR_STATUS.CLEAN``
+of a bank that holds one reads 0 after any clean. A whole-bank sweep recounts the dirty lines
+only if no window was active while it ran (:doc:`bank`, Events, status and power), so a
+whole-cache clean with a window active never makes a bank with dirty window lines read clean,
+and the quiesce clean that follows the window's release (kept lines) writes them back.
+
 **Fetch and lock by range.** The engine sends each line of the range as an
 ``MSCOPE_LINE`` step with ``op`` = ``MOP_FETCH_LOCK`` to its home bank. In the bank a step
 on line *a*:
