@@ -9,7 +9,8 @@
 #               or a part of the bank (architecture, section 5): tag_pipe (tag pipeline with the
 #               tag and pseudo-LRU arrays), data_array (data array and SECDED), bank_post (the
 #               D1-D2 data stages), mshr_file, victim_buffer, bank_rsp (response buffers),
-#               atomic_unit (atomics and exclusives)
+#               atomic_unit (atomics and exclusives), bank_evt (event queues, performance
+#               pulses and the dirty-line count)
 #   GIB_CONFIG  the configuration (its syn/config_<name>.mk gives the macros and densities)
 # The unit's CONFIG parameter is that name; BANK_INDEX and PORT_INDEX keep their default 0 (a
 # part of the bank is that of bank 0). The interface ports of a unit become flat ports of the
@@ -18,7 +19,8 @@
 # cells in no unit; it is timed with the whole top by make synth (and make pnr's synthesis).
 
 GIB_UNITS := bank port req_xbar rsp_xbar snp_xbar mem_if prefetch regs maint_engine pwr_ctrl \
-             tag_pipe data_array bank_post mshr_file victim_buffer bank_rsp atomic_unit
+             tag_pipe data_array bank_post mshr_file victim_buffer bank_rsp atomic_unit \
+             bank_evt
 
 ifeq ($(filter $(GIB_UNIT),$(GIB_UNITS)),)
   $(error syn/config_unit.mk: GIB_UNIT '$(GIB_UNIT)' is not one of: $(GIB_UNITS))

@@ -49,7 +49,9 @@
 # NUM_CORES defaults to nproc, at most 3 (NUM_CORES=N overrides).
 # SYN_KEEP=units|children|none: hierarchy kept through synthesis and counted apart in the
 # summary (default: units for the whole top, none for a unit on its own; children: the direct
-# blocks of the synthesized top, e.g. make synth-unit UNIT=bank SYN_KEEP=children).
+# blocks of the synthesized top, e.g. make synth-unit UNIT=bank SYN_KEEP=children
+# SYN_KEEP_SKIP="u_in u_wdb": the bank's input stage takes the request interface whole and
+# leaves its write data credit to the write data buffer).
 # SYN_KEEP_SKIP="u_a u_b": instances flattened all the same (e.g. a block with an interface
 # output it leaves undriven, which a kept hierarchy reports as a second driver).
 # GIB_ABC_JOBS=N: technology mapping in N parallel Yosys jobs of whole modules (default
@@ -65,10 +67,12 @@ SYN_UNITS       := bank port req_xbar rsp_xbar snp_xbar mem_if prefetch regs mai
                    pwr_ctrl
 # The bank's parts (architecture, section 5: the bank is laid out as its parts), each a module
 # under gib_bank: tag pipeline with the tag and pseudo-LRU arrays, data array and SECDED, the
-# D1-D2 data stages, MSHR file, victim buffer, response buffers, atomics and exclusives unit.
+# D1-D2 data stages, MSHR file, victim buffer, response buffers, atomics and exclusives unit,
+# and the event outputs (event queues, performance pulses, dirty-line count).
 # Each is a unit of make synth-unit / pnr-unit (UNIT=<part>), and the whole top's synthesis
 # keeps each as its own hierarchy under its bank (counted apart, and in the bank's total).
-SYN_BANK_PARTS  := tag_pipe data_array bank_post mshr_file victim_buffer bank_rsp atomic_unit
+SYN_BANK_PARTS  := tag_pipe data_array bank_post mshr_file victim_buffer bank_rsp atomic_unit \
+                   bank_evt
 SYN_UNIT_LIMIT  := 40000
 SYN_CONFIG      := $(or $(CONFIG),datacenter_nvme)
 SYN_UNIT_CONFIG := $(or $(CONFIG),$(SYN_PNR_CONFIG))

@@ -1215,7 +1215,7 @@ module gib_bank #(
       .maint_done       (maint_i.done_valid),
       .maint_done_locked(maint_i.done.locked),
       .maint_set_pend   (mt_set_pend),
-      .win_active       (cfg.regs.lock.car_en != '0),
+      .car_en           (cfg.regs.lock.car_en),
       .pf_event_o       (pf_event_o),
       .err_o            (err_o),
       .perf_o           (perf_o),

@@ -46,7 +46,7 @@ module gib_bank_evt #(
     input logic maint_done,
     input logic maint_done_locked,
     input logic maint_set_pend,  // a step pass of the set that T4 writes is still to come
-    input logic win_active,  // some cache-as-RAM window is active (any CAR_CTRL(n).EN)
+    input logic [gib_pkg::LOCK_WINDOWS-1:0] car_en,  // cache-as-RAM windows active (CAR_CTRL(n).EN)
     // Outputs
     gib_pf_event_if.src pf_event_o,
     gib_err_if.src err_o,
@@ -84,6 +84,7 @@ module gib_bank_evt #(
   logic dirty_behind_q;  // a line was made dirty in a set the sweep had finished
   logic win_seen_q;  // a cache-as-RAM window was active since the sweep was taken
   logic recount;  // the sweep ends with no dirty line left in the tags
+  logic win_active;  // some cache-as-RAM window is active
 
   // Index 0 is the older event of a cycle
   assign pfe_in_valid = {pfe_useless_valid, pfe_valid};
@@ -155,6 +156,8 @@ module gib_bank_evt #(
   // changes which lines the later passes skip, so a window active in any cycle from the take
   // to the done, that cycle included, keeps the sweep from recounting. Without all of these,
   // the tags hold no dirty line when the sweep ends.
+  assign win_active = (car_en != '0);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sweep_q        <= 1'b0;
