@@ -156,8 +156,6 @@ module gib_bank_evt #(
   // changes which lines the later passes skip, so a window active in any cycle from the take
   // to the done, that cycle included, keeps the sweep from recounting. Without all of these,
   // the tags hold no dirty line when the sweep ends.
-  assign win_active = (car_en != '0);
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sweep_q        <= 1'b0;
@@ -174,6 +172,7 @@ module gib_bank_evt #(
     end
   end
 
+  assign win_active = (car_en != '0);
   assign recount = maint_done && sweep_q && !dirty_behind_q && !dirty_inc && !maint_done_locked &&
       !win_seen_q && !win_active;
 
