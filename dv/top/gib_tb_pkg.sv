@@ -119,6 +119,7 @@ package gib_tb_pkg;
   `include "dv/top/tests/gib_test_lock_fetch.sv"
   `include "dv/top/tests/gib_test_lock_errors.sv"
   `include "dv/top/tests/gib_test_lock_qch.sv"
+  `include "dv/top/tests/gib_test_lock_maint_clean.sv"
   `include "dv/top/tests/gib_test_system.sv"
   `include "dv/top/tests/gib_test_qch_race_sweep.sv"
   `include "dv/top/tests/gib_test_qch_reset.sv"
@@ -480,6 +481,11 @@ package gib_tb_pkg;
         gib_test_lock_qch t_lock_qch;
         t_lock_qch = new(env);
         return t_lock_qch;
+      end
+      "lock_maint_clean": begin
+        gib_test_lock_maint_clean t_lock_maint_clean;
+        t_lock_maint_clean = new(env);
+        return t_lock_maint_clean;
       end
       "qch_race_sweep": begin
         gib_test_qch_race_sweep t_qch_race_sweep;

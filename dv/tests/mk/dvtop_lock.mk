@@ -10,3 +10,4 @@ $(eval $(call dvtop_one,lock_survive_client,+test=lock_survive +seed=2 +bursts=3
 $(eval $(call dvtop_one,lock_fetch,+test=lock_fetch +seed=1 +bursts=300,datacenter_nvme))
 $(eval $(call dvtop_one,lock_fetch_client,+test=lock_fetch +seed=2,dramless_client))
 $(foreach t,lock_errors lock_qch,$(eval $(call dvtop_pair,$(t),+test=$(t))))
+$(eval $(call dvtop_pair,lock_maint_clean,+test=lock_maint_clean))
