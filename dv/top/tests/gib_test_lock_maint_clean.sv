@@ -125,6 +125,7 @@ class gib_test_lock_maint_clean extends gib_test_lock_base;
     logic        [15:0] allowed;
     l.la            = la;
     l.kind          = kind;
+    l.was_win       = kind == K_WIN;
     l.bank          = spec_bank(la);
     l.set           = spec_set(la);
     l.valid         = 1'b1;
