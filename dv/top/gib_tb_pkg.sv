@@ -120,6 +120,7 @@ package gib_tb_pkg;
   `include "dv/top/tests/gib_test_lock_errors.sv"
   `include "dv/top/tests/gib_test_lock_qch.sv"
   `include "dv/top/tests/gib_test_lock_clean_recount.sv"
+  `include "dv/top/tests/gib_test_lock_maint_clean.sv"
   `include "dv/top/tests/gib_test_system.sv"
   `include "dv/top/tests/gib_test_qch_race_sweep.sv"
   `include "dv/top/tests/gib_test_qch_reset.sv"
@@ -487,6 +488,11 @@ package gib_tb_pkg;
         gib_test_lock_clean_recount t_lock_clean_recount;
         t_lock_clean_recount = new(env);
         return t_lock_clean_recount;
+      end
+      "lock_maint_clean": begin
+        gib_test_lock_maint_clean t_lock_maint_clean;
+        t_lock_maint_clean = new(env);
+        return t_lock_maint_clean;
       end
       "qch_race_sweep": begin
         gib_test_qch_race_sweep t_qch_race_sweep;
