@@ -802,6 +802,49 @@ the chapter), ``LOCK_WAYS`` written during a way shutdown (a limitation of the c
        the lines stay valid
      - -
      - passes: ``top_lock_qch``, ``top_lock_qch_client``
+   * - ``top_lock_clean_recount``
+     - Whole-cache clean with a window holding 64 dirty lines (one 8-byte write each):
+       no window line written, ``PWR_STATUS.CLEAN`` 0 for every bank holding one (bank from
+       the test's own copy of the bank hash) after the writes and after the clean; after a
+       release keeping the lines, a clean-first quiesce writes each line once with its image
+       (zeros but the written bytes), every write response given, before QACCEPTn falls;
+       the lines hit after the exit. Second case: an ordinary dirty line beside the window
+       lines is written by the clean, the window lines only by the quiesce
+     - -
+     - passes: ``top_lock_clean_recount``, ``top_lock_clean_recount_client``
+   * - ``top_lock_maint_clean``
+     - The Maintenance table of :doc:`lockdown` walked: clean, invalidate and
+       clean-invalidate, ``INCL_LOCKED`` 0 and 1, by range over the window, by set and way
+       and for the whole cache (18 cases, each from an empty cache), with window lines
+       (written and zero-filled by a read), locked dirty lines and ordinary dirty lines;
+       after each command the lines written back (once, with their data) and none other,
+       ``MAINT_STATUS`` (``WROTE``, ``LOCKED``), ``LOCK_STATUS.MAINT_LOCKED`` and
+       ``PWR_STATUS.CLEAN`` per bank against the test's own tracker of dirty lines; after
+       a release keeping the lines, a clean-first quiesce writes every line the tracker
+       holds dirty before QACCEPTn falls
+     - -
+     - passes: ``top_lock_maint_clean``, ``top_lock_maint_clean_client``
+   * - ``top_recount_parity``
+     - A tag parity error (one bit, a clean ordinary line) makes its bank's count suspect
+       (logged, ``CLEAN`` low with no dirty line); a whole-cache clean with a window active
+       writes every ordinary dirty line once and no window line, and leaves ``CLEAN`` 0
+       for the suspect bank and the banks holding window lines (1 for a bank with neither,
+       main configuration); after the release (kept lines) a second clean writes every
+       window line once and every bank reads clean; a clean-first quiesce is then accepted
+       with no memory write
+     - -
+     - passes: ``top_recount_parity``, ``top_recount_parity_client``
+   * - ``top_recount_release``
+     - A window released (kept lines) while a whole-cache clean runs (write responses
+       held, so the sweep is checked to be part-way in every bank): window lines of sets
+       swept before the release stay dirty, those of sets swept well after it are cleaned
+       (from the memory's writes); ``CLEAN`` 0 exactly in the banks with a line left
+       dirty; a clean-first quiesce writes each remaining line once before QACCEPTn falls.
+       A window enabled part-way through a whole-cache clean, with writes into it in sets
+       the sweep has not reached: no window line written, ``CLEAN`` 0 in every bank, the
+       quiesce after the release writes each line once
+     - the sweep is part-way in every bank at the release and at the enable (checked)
+     - passes: ``top_recount_release``, ``top_recount_release_client``
 
 Write-back batching and DRAM self-refresh
 -----------------------------------------
