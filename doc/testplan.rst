@@ -702,9 +702,10 @@ Features and cover points
 Way lockdown and cache-as-RAM
 -----------------------------
 
-Top-level tests of the Way lockdown and cache-as-RAM chapter (``dv/tests/mk/dvtop_lock.mk``,
-testbench ``tb_gib_l2c``, each in both configurations: ``top_lock_<name>`` in the main one,
-``top_lock_<name>_client`` in the smallest). Expected values come from the reference model
+Top-level tests of the Way lockdown and cache-as-RAM chapter (``dv/tests/mk/dvtop_lock.mk``;
+the dirty-line recount tests ``top_recount_*`` in ``dv/tests/mk/dvtop_recount.mk``;
+testbench ``tb_gib_l2c``, each in both configurations: ``top_<name>`` in the main one,
+``top_<name>_client`` in the smallest). Expected values come from the reference model
 and its lockdown model ``gib_ref_lock`` (``dv/model/``), written from the chapter: lock mask,
 windows, zero-fill (a window byte no write touched reads zero), no free locked way (SLVERR,
 data zero, nothing written), no memory read or write of a line of an active window, release
