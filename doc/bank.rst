@@ -1185,9 +1185,11 @@ Figures and how they are checked
    * - No prefetch or error event lost
      - ``gib_bank_evq_chk``
    * - A recount of the dirty-line count leaves no valid, dirty entry with good parity in
-       the tag RAM; the set recorded for a step pass is the set of its T4 outcome
-     - ``gib_bank_dirty_chk`` (``a_recount_no_dirty``), ``gib_bank_maint_chk``
-       (``a_res_set``)
+       the tag RAM; ``pwr.clean`` is never high while a live way holds such an entry
+       (outside the tag sweep after reset); the set recorded for a step pass is the set of
+       its T4 outcome
+     - ``gib_bank_dirty_chk`` (``a_recount_no_dirty``, ``a_clean_no_dirty``),
+       ``gib_bank_maint_chk`` (``a_res_set``)
    * - Write data buffer: an entry free for every flit with write data, no double
        allocation, no free of a free entry, credits held by the crossbar plus the credit
        in flight equal to the free entries
