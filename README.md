@@ -392,6 +392,17 @@ Synthesis (ASAP7, clock 2 ns, timed before placement without wire parasitics):
 - Main configuration on this release's trees (`make synth`): one run was killed by the
   machine's memory limit in technology mapping (about 7 GB, beside a layout), after generic
   synthesis; not run on this tree; no figure.
+- The bank of the smallest configuration on this tree, on its own (`make synth-unit
+  UNIT=bank CONFIG=dramless_client SYN_KEEP=children SYN_KEEP_SKIP="u_in u_wdb"`, its blocks
+  kept): 143,568 cells, 20,688 flops, 27 macros; 42,059 cells outside the parts of
+  `SYN_BANK_PARTS` before the event outputs became one (of which the event outputs, `u_evt`,
+  6,966), so 35,093 in no part now. Setup -692.3 ps at the slow corner before placement,
+  +394.1 ps at the fast one: the bank's inputs have no register here (worst from the input
+  `pwr.retain`, which in the top comes from a register of the power controller, through the
+  way liveness into the tag pipeline's T4 logic and the replay queue), and the tag pipeline's
+  T4 outputs reach the event outputs' dirty count without one (-613.2 ps into `dirty_cnt_q`,
+  about 1.6 ns of it in the tag pipeline's dirty-count logic; Targets). The same run on the
+  tree before the recount repair: 143,275 cells, -856.7 ps, the same failing endpoints.
 - Units on their own on this tree (`make synth-unit`, run as the first step of
   `make pnr-unit`, smallest configuration; cells, setup WC / BC before placement): port
   47,754, +29.2 / +433.4 ps (worst `s_arlen` to `s_arready`); register block 24,587,
@@ -437,8 +448,9 @@ registers); the rows not laid out give the previous release's synthesis:
 | response buffers (`bank_rsp`, a part of the bank) | this tree | 14,464 | routed, 0 router violations, 0 antenna violations, checks 0 | +484.6 / +648.0 ps | +49.0 / +7.1 ps |
 | data stages D1 and D2 (`bank_post`, a part of the bank, die sized for its 4,951 pins) | this tree | 7,245 | routed, 0 router violations, 0 antenna violations, checks 0 | +388.0 / +601.5 ps | +21.5 / +1.2 ps |
 | snoop crossbar (`snp_xbar`) | this tree | 4,022 | routed, 0 router violations, 0 antenna violations, checks 0 | +867.5 / +1,138.9 ps | +51.3 / +18.0 ps |
+| event outputs with the dirty-line count (`bank_evt`, a part of the bank) | this tree | 6,997 | routed, 0 router violations, 0 antenna violations, checks 0 | +749.5 / +1,092.9 ps | +45.4 / +19.7 ps |
 | request crossbar (`req_xbar`, die sized for its 3,029 pins) | previous release | 5,159 | routed, 0 router violations (this tree's two runs were stopped in detailed routing, the first to leave memory to CI, the second for lack of time) | +303.0 / +558.7 ps | +107.1 / +53.1 ps |
-| data array and SECDED (`data_array`, a part of the bank) | not laid out on this release's trees | 11,509 (previous release's synthesis) | not laid out | | |
+| data array and SECDED (`data_array`, a part of the bank) | this tree | 11,753 | not routed, two attempts: at the configuration's 45% utilization, detailed placement of 8 buffers added by global routing's repair failed (DPL-0036, the cells between the 12 RAM macros); at 30% (a local setting, not kept), clock-tree synthesis's hold repair reached its buffer limit (RSZ-0060, -84.4 ps at a RAM macro's write data input after 3,817 buffers) | after synthesis +667.0 / +736.2 ps | after synthesis +31.2 / -6.4 ps (before hold repair) |
 | register block (`regs`, clk and pclk) | this tree | 24,587 | not routed: detailed routing killed twice by the machine's memory limit (7.9 GB peak, beside the other runs and CI); after global routing (estimated parasitics) setup +539.3 ps, 0 setup and 0 hold violations | after synthesis +1,004.0 / +1,223.2 ps | after synthesis +32.3 / -6.8 ps (before hold repair) |
 | slave port (`port`) | this tree | 47,754 | not routed: detailed routing killed twice by the machine's memory limit (11.3 GB peak beside other runs); after global routing (estimated parasitics) setup +13.0 ps, 0 setup and 0 hold violations | after synthesis +29.2 / +433.4 ps | after synthesis +38.3 / -6.5 ps (before hold repair) |
 | tag pipeline with tag and LRU arrays, snoop directory and snoop unit (`tag_pipe`, a part of the bank) | this tree but for one term of the directory parity report | 14,456 | synthesized only, FAIL on setup at both corners (not laid out: it cannot pass) | after synthesis -1,040.6 / -88.4 ps | after synthesis -2.3 / -11.3 ps (before hold repair) |
@@ -449,7 +461,7 @@ its RTL is unchanged by this release's repairs, only the constraints are new), t
 (66,589 cells; its synthesis on these constraints: every hint-table flop clocked by
 `clk_hint` and constrained, setup +257.8 / +589.0 ps, hold -2.8 / -11.0 ps before hold
 repair; its layout needs about 18 GB, more than the machine leaves beside the other runs) and
-the bank's own logic, which belongs to no part (Targets). The port's detailed routing was
+the rest of the bank's own logic, which belongs to no part (Targets). The port's detailed routing was
 killed twice by the machine's memory limit (11.3 GB peak beside three other runs, at 20% and
 40% of its first pass); after global routing its setup slack was +13.0 ps with estimated
 parasitics, so its ARREADY path (`s_arlen` to `s_arready`, +29.2 ps after synthesis, through
@@ -624,19 +636,25 @@ Targets and sign-off not met or not measured:
   and 60,000 for a unit laid out on its own): missed. The previous release's two attempts
   reached 233,580 (best) and 251,732; the storage rule of this release takes the smallest
   configuration to 458,666 cells (Synthesis). Every part of the bank is under 60,000 (the
-  largest, the MSHR file, 33,372), but 33,390 cells of the bank's own logic (write data buffer,
-  replay queue, event and input queues) belong to no part, so the bank is laid out whole; the
+  largest, the MSHR file, 33,372), but 35,093 cells of the bank's own logic on this tree
+  (write data buffer, replay queue, input queues, snoop unit, maintenance step unit; the
+  event outputs are a part since this tree) belong to no part, so the bank is laid out whole; the
   prefetcher is 66,531 cells, 6,531 over, its delta table holding 4,554 of its 10,770 flops.
 - `make pnr` is not complete. On this tree and its constraints (Layout) the power and quiesce
   controller, the maintenance engine, the response and snoop crossbars, the memory interface,
-  the victim buffer, the atomics unit, the response buffers and the data stages route clean
-  with no negative slack at either corner. Missed after two attempts: the port and the
-  register block (detailed routing killed twice each by the machine's memory limit beside the
-  other runs; no negative slack after global routing), the tag pipeline (fails setup after
-  synthesis; below) and the prefetcher (not laid out: about 18 GB); not laid out on this
-  tree: the MSHR file, the data array, the request crossbar (its runs on this tree were
-  stopped in detailed routing) and the bank's own logic, which belongs to no part (33,390
-  cells in the previous release). `make gls` passes on the
+  the victim buffer, the atomics unit, the response buffers, the data stages and the event
+  outputs route clean with no negative slack at either corner. Missed after two attempts: the
+  port and the register block (detailed routing killed twice each by the machine's memory
+  limit beside the other runs; no negative slack after global routing), the data array (on
+  this tree, detailed placement after global routing failed, then, with more room between
+  its RAM macros, clock-tree synthesis's hold repair reached its buffer limit; Layout), the
+  tag pipeline (fails setup after synthesis; below) and the prefetcher (not laid out: about
+  18 GB); not laid out on this tree: the MSHR file, the request crossbar (its runs on this
+  tree were stopped in detailed routing) and the rest of the bank's own logic, which belongs
+  to no part (35,093 cells on this tree). The event outputs meet timing on their own, at the
+  constraints' port delays, but in the bank the tag pipeline's T4 outputs reach their
+  dirty-line count without a register (-613.2 ps after the bank's synthesis; below).
+  `make gls` passes on the
   synthesized netlist of the smallest configuration (`GLS_STAGE=synth`, the previous
   release's tree), not on a routed one.
 - Main configuration timing (`make synth`): not measured on this tree (the machine's memory
