@@ -559,7 +559,10 @@ No dirty line is lost on a quiesce:
 - Policy *clean first* with some window active: the controller **denies** the request
   (``QDENY``, from its request-hold state, as for a pending request under
   ``DENY_PENDING``), since a window line can be neither written back nor dropped. It
-  accepts a later request once the windows are released.
+  accepts a later request once the windows are released. A window enabled while the
+  quiesce clean runs leaves its lines dirty: if it is released again before the sequencer
+  is back in its request-hold state, the request is denied all the same, since a bank
+  still holds a dirty line after the clean (:doc:`power`, Quiesce sequence).
 
 Errors
 ------

@@ -476,9 +476,13 @@ In Q_REQUEST the state machine raises ``stop_req`` to the sequencer, which runs:
    from the cycle after the sequencer sees ``stop_req``). In every QHOLD cycle:
 
    - *Deny*: if ``q_deny_pending`` is set and a request waits at any port
-     (``port_req_waiting``: ``s_arvalid`` or ``s_awvalid`` of the port), the sequencer
-     pulses ``deny`` and returns to RUN; the state machine moves to Q_DENIED. The holds
-     fall in the next cycle; the cache runs normally in Q_DENIED and Q_CONTINUE.
+     (``port_req_waiting``: ``s_arvalid`` or ``s_awvalid`` of the port), or if
+     ``q_clean_first`` is set and a cache-as-RAM window is active (:doc:`lockdown`,
+     Q-channel and locked dirty lines), or if ``q_clean_first`` is set, the clean of this
+     quiesce has completed, the cache is drained and some bank is still not clean (below),
+     the sequencer pulses ``deny`` and returns to RUN; the state machine moves to
+     Q_DENIED. The holds fall in the next cycle; the cache runs normally in Q_DENIED and
+     Q_CONTINUE.
    - *Drained*: otherwise, once every port has nothing in flight (``port_inflight`` low
      for every port), every bank is idle, no flit is on any ``bank_req``, no maintenance
      request is presented and ``maint_busy`` is low, the prefetcher is idle with no
@@ -501,7 +505,11 @@ In Q_REQUEST the state machine raises ``stop_req`` to the sequencer, which runs:
    clean then. A bank whose dirty count was suspect after a tag parity error recounts during that
    sweep, since such a line is made dirty in a set the sweep has not finished
    (:doc:`errors`, note 2; :doc:`bank`, Events, status and power), and shows ``clean`` again.
-   ``deny`` is possible again in QHOLD.
+   The register port is not held: a window enabled during the clean makes its passes skip
+   the window's lines, dirty ones included, and keeps the banks from recounting; if the
+   window is released again before QHOLD, a bank that holds such a line is still not
+   clean when the cache has drained, and the sequencer denies the request rather than
+   accept it with that line not in memory. ``deny`` is possible again in QHOLD.
 3. **QGATE.** ``force_off`` high: every gate closes at the end of this cycle (every unit
    is idle and no cause is present).
 4. **QRET.** Once every gate's ``en_q`` is low, ``retain`` rises (registered).

@@ -3,11 +3,11 @@
 //
 // Function: RUN -> RHOLD -> RET (long idle: ret_idle_cycles cycles of a gated, quiet cache)
 //   -> WAKE (retain low, ret_wake_cycles + 1 cycles) -> RUN. On stop_req: QHOLD (holds; deny
-//   if q_deny_pending and a request waits; else wait until drained) -> QCLEAN / QCLEND
-//   (four-phase q_clean_req / q_clean_done, when q_clean_first and a bank is dirty, then back
-//   to QHOLD; at most once a quiesce) -> QGATE (force_off) -> QRET (every gate closed:
-//   retain) -> STOP (stop_done). exit_req in STOP -> WAKE -> RUN. Outputs are registers
-//   decoded from the next state.
+//   if q_deny_pending and a request waits, or under q_clean_first if a window is active or a
+//   bank is still dirty after the clean; else wait until drained) -> QCLEAN / QCLEND
+//   (four-phase q_clean_req / q_clean_done, when q_clean_first and a bank is dirty; at most
+//   once a quiesce) -> QGATE (force_off) -> QRET (every gate closed: retain) -> STOP
+//   (stop_done). exit_req in STOP -> WAKE -> RUN. Outputs are registers of the next state.
 // Latency: stop_req in k -> holds high from k + 1; drained and clean in k + 1 -> stop_done
 //   in k + 4. exit_req in k -> retain low in k + 1 -> holds and force_off low in
 //   k + ret_wake_cycles + 2.
@@ -118,9 +118,13 @@ module gib_pwr_seq #(
   end
 
   // A window line can be neither written back nor dropped: under the clean-first policy a
-  // quiesce is denied while a cache-as-RAM window is active
+  // quiesce is denied while a cache-as-RAM window is active. A window enabled during the
+  // clean (and released again before QHOLD) makes the clean skip its lines, and a bank that
+  // holds them stays not clean (its sweep does not recount): once drained after the clean,
+  // such a bank denies the quiesce, which would otherwise accept with dirty lines.
   assign deny = (state_q == S_QHOLD) &&
-      ((q_deny_pending && any_waiting) || (q_clean_first && lock_active));
+      ((q_deny_pending && any_waiting) || (q_clean_first && lock_active) ||
+       (drained && need_clean && cleaned_q));
 
   // Long-idle counter: cycles the cache has been idle for retention, saturating; compared with
   // the live setting, so a new ret_idle_cycles applies at once
@@ -146,8 +150,9 @@ module gib_pwr_seq #(
   end
 
   // One whole-cache clean a quiesce: with ports and maintenance held, nothing makes a line
-  // dirty after it, so a bank whose clean status stays low (its dirty count is suspect after a
-  // tag parity error) does not make the sequencer clean again and again. Cleared in RUN.
+  // dirty after it, and a suspect dirty count recounts during it; a bank whose clean status
+  // still stays low denies (above) instead of making the sequencer clean again and again.
+  // Cleared in RUN.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cleaned_q <= 1'b0;
