@@ -119,6 +119,9 @@ package gib_tb_pkg;
   `include "dv/top/tests/gib_test_lock_fetch.sv"
   `include "dv/top/tests/gib_test_lock_errors.sv"
   `include "dv/top/tests/gib_test_lock_qch.sv"
+  `include "dv/top/tests/gib_test_dirty_base.sv"
+  `include "dv/top/tests/gib_test_dirty_win_mid.sv"
+  `include "dv/top/tests/gib_test_dirty_qclean_win.sv"
   `include "dv/top/tests/gib_test_system.sv"
   `include "dv/top/tests/gib_test_qch_race_sweep.sv"
   `include "dv/top/tests/gib_test_qch_reset.sv"
@@ -480,6 +483,16 @@ package gib_tb_pkg;
         gib_test_lock_qch t_lock_qch;
         t_lock_qch = new(env);
         return t_lock_qch;
+      end
+      "dirty_win_mid": begin
+        gib_test_dirty_win_mid t_dirty_win_mid;
+        t_dirty_win_mid = new(env);
+        return t_dirty_win_mid;
+      end
+      "dirty_qclean_win": begin
+        gib_test_dirty_qclean_win t_dirty_qclean_win;
+        t_dirty_qclean_win = new(env);
+        return t_dirty_qclean_win;
       end
       "qch_race_sweep": begin
         gib_test_qch_race_sweep t_qch_race_sweep;
