@@ -525,6 +525,27 @@ Tests listed in `dv/tests/known_failing.txt` (they run in `make test` and are re
   pages; in the smallest configuration the banks drop most prefetches (2 of 4 MSHRs kept for
   demand) and the 8-entry hint table is replaced 56 times in 64 inserts.
 
+Found by the long seeds of the full-system test and by reasoning on the dirty-line count:
+
+- A FIXED read burst of five or more beats over a clean line with an uncorrectable word hangs
+  its bank (a livelock; `top_system_l14_client` of `make test-system` hangs on it): every
+  beat's lookup becomes a refetch in the scrub queue, whose set lock turns the later
+  lookups of the set into replays that are ready at once, and the replay queue outranks the
+  scrub queue at T1 (`gib_tag_select`), so with four such replays circulating the refetch
+  never enters T1 and nothing behind it in the bank moves. A repair takes a refetch from the
+  scrub queue ahead of the replay queue, or gives such a replay a wait condition that the
+  refetch's exit clears (bank chapter, T1 and the T3 table; ordering chapter, Pipeline input
+  priority).
+- A refetch that invalidates a way whose tag fails parity can count that entry's untrusted
+  dirty bit as a dirty line leaving, so the dirty-line count can go low; the same pass
+  raises the parity event, which makes the count suspect in that cycle, so `clean` stays low
+  until a recount (not visible at the ports; no test). A refetch that invalidates its own
+  dirty way and then evicts another dirty victim counts one line leaving for the two, so the
+  count stays high and a clean bank reads not clean until a sweep recounts.
+- From long-idle retention, a clean-first quiesce request with a window active and no dirty
+  line in the cache (window lines installed clean) is accepted without a deny, where the
+  lockdown chapter says the request is denied (no line is lost).
+
 Known issues of the snoop filter and the exclusive monitor, found by reasoning (bank chapter
 and snoop filter chapter, Bank implementation):
 
@@ -544,6 +565,18 @@ and snoop filter chapter, Bank implementation):
 
 Fixed in this release and found by its tests:
 
+- Dirty-line count and cache-as-RAM windows: a whole-bank sweep recounts the dirty lines only
+  if no window was active while it ran (bank chapter, Events, status and power). A
+  whole-cache clean with a window active leaves the dirty window lines counted, so
+  `PWR_STATUS.CLEAN` of their banks reads 0 and a clean-first quiesce after the window's
+  release writes them to memory before QACCEPTn falls (`top_lock_clean_recount`,
+  `top_lock_maint_clean`, `top_recount_parity`, `top_recount_release`, `top_dirty_win_mid`,
+  each with its `_client` twin; before the repair the banks read clean and the quiesce
+  accepted with every window line not in memory). A clean-first quiesce whose clean left
+  window lines dirty (a window enabled during the clean, released before the sequencer's
+  request-hold state) is denied instead of accepted (`top_dirty_qclean_win`, `_client`).
+  The bank's checker asserts that `clean` is never high while its tags hold a dirty line
+  (`gib_bank_dirty_chk`, `a_clean_no_dirty`).
 - Snoop filter: a lookup that meets a directory entry with bad parity and takes a snoop entry
   on its account (a DMA write, a ReadUnique) now reports the parity error (kind 3); it used
   to replay silently while its update pass rewrote the entry (`top_snoop_dir_parity`).
@@ -627,8 +660,9 @@ Fixed in this release and found by its tests:
   the AR channel since the period start the first line may come later. The test now accepts a
   late first line only in that case; every other check is unchanged.
 
-Release 1.0 is not declared: the release checks below are not all passed, and the two
-blocking issues above are open.
+Release 1.0 is not declared: the release checks below are not all passed, and three
+blocking issues above are open (the partial WriteBack's lost data, the refetched exclusive
+write that counts as armed, and the livelock of a FIXED read over an uncorrectable word).
 
 Targets and sign-off not met or not measured:
 
