@@ -846,6 +846,22 @@ the chapter), ``LOCK_WAYS`` written during a way shutdown (a limitation of the c
        quiesce after the release writes each line once
      - the sweep is part-way in every bank at the release and at the enable (checked)
      - passes: ``top_recount_release``, ``top_recount_release_client``
+   * - ``top_dirty_win_mid``
+     - A window released (kept lines), then, in a second phase, enabled, while a
+       whole-cache clean runs, with a dirty ordinary line and a dirty locked line in every
+       set: ``PWR_STATUS.CLEAN`` 0 exactly in the banks holding a line not written back, 1
+       in the others; a clean-first quiesce after the release accepted with every line in
+       memory at QACCEPTn low (``dv/tests/mk/dvtop_dirty.mk``)
+     - the register write lands while the clean runs (``MAINT_STATUS.BUSY``); each phase
+       leaves a window line dirty and writes one back (checked)
+     - passes: ``top_dirty_win_mid``, ``top_dirty_win_mid_client``
+   * - ``top_dirty_qclean_win``
+     - A window enabled and released again while a clean-first quiesce runs its clean:
+       the request is denied (:doc:`power`, Quiesce sequence), or, if accepted, every line
+       is in memory at QACCEPTn low; after the exit, ``CLEAN`` 0 in every bank holding a
+       line not written back
+     - both register writes complete while the request is pending (checked)
+     - passes: ``top_dirty_qclean_win``, ``top_dirty_qclean_win_client`` (denied)
 
 Write-back batching and DRAM self-refresh
 -----------------------------------------
