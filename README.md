@@ -439,7 +439,7 @@ registers); the rows not laid out give the previous release's synthesis:
 
 | unit | tree | cells | result | setup WC / BC | hold WC / BC |
 |---|---|---|---|---|---|
-| power and quiesce controller (`pwr_ctrl`, die sized for its 2,888 pins) | this tree | 656 | routed, 0 router violations, 0 antenna violations, checks 0 | +652.8 / +733.4 ps | +50.1 / +7.5 ps |
+| power and quiesce controller (`pwr_ctrl`, die sized for its 2,888 pins) | this tree | 652 | routed, 0 router violations, 0 antenna violations, checks 0 | +652.8 / +733.4 ps | +48.3 / +7.6 ps |
 | maintenance engine (`maint_engine`) | this tree | 2,022 | routed, 0 router violations, 0 antenna violations, checks 0 | +552.9 / +678.4 ps | +45.9 / +19.3 ps |
 | response crossbar (`rsp_xbar`) | this tree | 1,074 | routed, 0 router violations, 0 antenna violations, checks 0 | +392.3 / +597.3 ps | +48.3 / +14.5 ps |
 | victim buffer (`victim_buffer`, a part of the bank) | this tree | 2,348 | routed, 0 router violations, 0 antenna violations, checks 0 | +535.4 / +672.3 ps | +42.4 / +8.5 ps |
