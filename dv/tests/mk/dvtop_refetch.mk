@@ -21,3 +21,7 @@ top_refetch_held_two_CONFIG := datacenter_nvme
 # coherent ports, the main configuration alone.
 $(eval $(call dvtop_pair,refetch_partial_wb,+test=refetch_partial_wb))
 $(eval $(call dvtop_one,refetch_excl_armed,+test=refetch_excl_armed +seed=1,datacenter_nvme))
+
+# FIXED reads of 2, 4 and 8 beats (one line request per beat) and eight back-to-back
+# single-beat reads from every port, each over a clean line with an uncorrectable word.
+$(eval $(call dvtop_pair,refetch_fixed_ue,+test=refetch_fixed_ue))

@@ -14,6 +14,7 @@
 `include "dv/top/tests/gib_test_refetch_ace_wb.sv"
 `include "dv/top/tests/gib_test_refetch_partial_wb.sv"
 `include "dv/top/tests/gib_test_refetch_excl_armed.sv"
+`include "dv/top/tests/gib_test_refetch_fixed_ue.sv"
 
 function automatic gib_test_base new_refetch_test(string name, gib_tb_env env);
   case (name)
@@ -46,6 +47,11 @@ function automatic gib_test_base new_refetch_test(string name, gib_tb_env env);
       gib_test_refetch_excl_armed t_refetch_excl_armed;
       t_refetch_excl_armed = new(env);
       return t_refetch_excl_armed;
+    end
+    "refetch_fixed_ue": begin
+      gib_test_refetch_fixed_ue t_refetch_fixed_ue;
+      t_refetch_fixed_ue = new(env);
+      return t_refetch_fixed_ue;
     end
     default: return null;
   endcase
