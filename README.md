@@ -528,11 +528,13 @@ Tests listed in `dv/tests/known_failing.txt` (they run in `make test` and are re
 Found by the long seeds of the full-system test and by reasoning on the dirty-line count:
 
 - A FIXED read burst of five or more beats over a clean line with an uncorrectable word hangs
-  its bank (a livelock; `top_system_l14_client` of `make test-system` hangs on it): every
-  beat's lookup becomes a refetch in the scrub queue, whose set lock turns the later
-  lookups of the set into replays that are ready at once, and the replay queue outranks the
-  scrub queue at T1 (`gib_tag_select`), so with four such replays circulating the refetch
-  never enters T1 and nothing behind it in the bank moves. A repair takes a refetch from the
+  its bank (a livelock; `top_system_l14_client` of `make test-system` hangs on it;
+  `top_refetch_fixed_ue`, `top_refetch_fixed_ue_client`, known failing; in the main
+  configuration eight back-to-back single-beat reads of such a line from the six ports hang
+  too): every lookup of the line becomes a refetch in the scrub queue or meets a refetch's
+  set lock, whose replays are ready at once, and the replay queue outranks the scrub queue at
+  T1 (`gib_tag_select`), so with four such replays circulating the refetch never enters T1
+  and nothing behind it in the bank moves. A repair takes a refetch from the
   scrub queue ahead of the replay queue, or gives such a replay a wait condition that the
   refetch's exit clears (bank chapter, T1 and the T3 table; ordering chapter, Pipeline input
   priority).
