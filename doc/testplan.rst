@@ -1263,6 +1263,18 @@ eviction pressure (``top_snoop_backinv``) are the L1 model's tests
        clean hold memory's bytes at bytes [0, 8), not the WriteBack's (the refetch found no
        unique holder and wrote nothing); the rest of the line, the log and the snoops as
        expected
+   * - ``top_refetch_fixed_ue``
+     - ``dv/tests/mk/dvtop_refetch.mk``. A clean line (read whole by the DMA port) gets a
+       two-bit error in word 2; then FIXED reads (``ARSIZE`` 3, offset 18) of 2, 4 and 8
+       beats, each on its own line alone in its set, and eight back-to-back single-beat
+       reads of one line from the ports in turn (each its own ID): every read answered
+       within 20,000 cycles, every beat OKAY with memory's bytes (errors chapter: a clean
+       line's uncorrectable word is served from a fresh copy), one memory read of the line,
+       the uncorrectable log with its bank, way, word and line
+     - premise: the error injector hits exactly one way
+     - fails in both (known failing): the FIXED read of 8 beats is never answered (no
+       memory read); in the main configuration the eight single-beat reads from six ports
+       neither; 2 and 4 beats pass
    * - ``top_refetch_excl_armed``
      - ``dv/tests/mk/dvtop_refetch.mk``, main configuration (a port without an L1 is not
        coherent in the smallest, so its exclusives snoop). L1 1 holds a line UniqueDirty
