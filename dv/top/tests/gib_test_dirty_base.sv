@@ -4,8 +4,9 @@
 //
 // Function: two locked ways; a filler region (one line of every set of every bank, ordinary
 //   ways) and a window region of window 0 (one line of every set, locked ways); full-line
-//   writes of a line list; a whole-cache command started over APB and polled apart, so that a
-//   register write can land while the banks sweep; waiting for a number of memory writes; the
+//   writes of a line list; MAINT_STATUS.BUSY, so that a test knows that a register write
+//   between a whole-cache command's start and its wait (maintenance base: maint_start,
+//   maint_wait) landed while the banks swept; waiting for a number of memory writes; the
 //   lines still dirty, known from the memory writes counted since a point (a line that has not
 //   been written back since its last store is dirty in the cache); the expected
 //   PWR_STATUS.CLEAN of every bank (1 exactly when it holds none of those lines: no tag parity
@@ -60,32 +61,11 @@ class gib_test_dirty_base extends gib_test_lock_base;
     env.wait_idle(400000 + 100 * q.size(), what);
   endtask
 
-  // Whole-cache command: started here, completion polled by wait_done
-  task start_whole(int unsigned op, string what);
-    logic [31:0] rd;
-    bit          err;
-    xfer(1'b1, R_MAINT_CMD, CMD_START | 32'(KIND_ALL << 4) | 32'(op), 4'hf, rd, err);
-    check(!err, $sformatf("%s: start answered PSLVERR", what));
-  endtask
-
   // MAINT_STATUS.BUSY now
   task maint_busy(output bit busy);
     logic [31:0] rd;
     reg_rd(R_MAINT_STATUS, rd);
     busy = rd[ST_BUSY];
-  endtask
-
-  task wait_done(string what, output logic [31:0] st);
-    logic        [31:0] rd;
-    int unsigned        n;
-    n = 0;
-    do begin
-      reg_rd(R_MAINT_STATUS, rd);
-      n++;
-    end while (!rd[ST_DONE] && n < max_polls);
-    check(rd[ST_DONE] && !rd[ST_BUSY], $sformatf(
-          "%s: no DONE after %0d status reads (status %08h)", what, n, rd));
-    st = rd;
   endtask
 
   // Waits until n memory writes have been made since the count w0 (false on a time-out)

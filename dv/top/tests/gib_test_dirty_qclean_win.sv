@@ -83,8 +83,8 @@ class gib_test_dirty_qclean_win extends gib_test_dirty_base;
                      ));
     check_clean_bits(d, "after the quiesce");
     // leave every line clean, then read every line back
-    start_whole(OP_CLEAN, "final whole-cache clean");
-    wait_done("final whole-cache clean", st);
+    maint_start(OP_CLEAN, KIND_ALL, "final whole-cache clean");
+    maint_wait("final whole-cache clean", st);
     mem_settle("final whole-cache clean");
     check(mem_mismatches(lall, "memory after the final clean") == 0,
           "lines not in memory after the final whole-cache clean");

@@ -41,7 +41,7 @@ class gib_test_dirty_win_mid extends gib_test_dirty_base;
     wr_counts(lw, cw);
     wr_counts(lf, cf);
     w0 = env.sb.mem_wr_bursts;
-    start_whole(OP_CLEAN, what);
+    maint_start(OP_CLEAN, KIND_ALL, what);
     wait_progress(w0, longint'(lf.size() / 4), 400000, {what, ": clean under way"}, ok);
     if (en) begin
       // The reference model takes the window as active from the clean's end: the writebacks
@@ -54,7 +54,7 @@ class gib_test_dirty_win_mid extends gib_test_dirty_base;
     maint_busy(busy);
     check(busy, $sformatf(
           "%s: premise: the whole-cache clean had completed before the CAR_CTRL write", what));
-    wait_done(what, st);
+    maint_wait(what, st);
     check(st[ST_WROTE] && !st[ST_ERROR] && !st[ST_LOCKED], $sformatf(
           "%s: MAINT_STATUS %08h (WROTE only expected)", what, st));
     mem_settle(what);

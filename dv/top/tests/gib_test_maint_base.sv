@@ -2,9 +2,10 @@
 //
 // Function: adds to the APB test base the maintenance command of the register map (Register
 //   block chapter, Maintenance: MAINT_CMD, MAINT_STATUS, MAINT_FIRST/LAST): a range or a
-//   whole-cache command started over APB and polled until DONE, waiting until the memory has
-//   no write outstanding, per-line memory write and read counts of a list of lines, and the
-//   expected line data from the reference model.
+//   whole-cache command started over APB and polled until DONE (or started and polled apart,
+//   so that a test acts while it runs), waiting until the memory has no write outstanding,
+//   per-line memory write and read counts of a list of lines, and the expected line data
+//   from the reference model.
 // Latency, handshakes: APB accesses through the environment's APB interface, one at a time;
 //   a command is polled for at most max_polls MAINT_STATUS reads.
 class gib_test_maint_base extends gib_test_apb_base;
@@ -37,11 +38,24 @@ class gib_test_maint_base extends gib_test_apb_base;
   // Starts a command (op, kind) over APB and polls MAINT_STATUS until DONE; returns the
   // status read with DONE set (0 when DONE never came)
   task maint_cmd(int unsigned op, int unsigned kind, string what, output logic [31:0] st);
+    maint_start(op, kind, what);
+    maint_wait(what, st);
+  endtask
+
+  // Starts a command (op, kind, with cmd_flags) over APB without waiting for it
+  task maint_start(int unsigned op, int unsigned kind, string what);
+    logic [31:0] rd;
+    bit          err;
+    xfer(1'b1, R_MAINT_CMD, CMD_START | cmd_flags | 32'(kind << 4) | 32'(op), 4'hf, rd, err);
+    check(!err, $sformatf("%s: start answered PSLVERR", what));
+  endtask
+
+  // Polls MAINT_STATUS until DONE, at most max_polls reads; st: the status read with DONE set
+  // (0 when DONE never came)
+  task maint_wait(string what, output logic [31:0] st);
     logic        [31:0] rd;
     bit                 err;
     int unsigned        n;
-    xfer(1'b1, R_MAINT_CMD, CMD_START | cmd_flags | 32'(kind << 4) | 32'(op), 4'hf, rd, err);
-    check(!err, $sformatf("%s: start answered PSLVERR", what));
     st = 0;
     n  = 0;
     do begin

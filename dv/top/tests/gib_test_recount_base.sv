@@ -4,9 +4,9 @@
 //   Q-channel and locked dirty lines; power controller specification, Quiesce sequence).
 //
 // Function: adds to the lockdown test base: PWR_STATUS.CLEAN per bank checked against an
-//   expected mask, a whole-cache command started without waiting and its completion polled
-//   apart, so that a test acts on the registers while the sweep runs; the window line and
-//   the ordinary line of a chosen bank and set; waiting on the memory image until a given
+//   expected mask, the status checks of a whole-cache clean started without waiting
+//   (maintenance base: maint_start, maint_wait), so that a test acts on the registers while
+//   the sweep runs; the window line and the ordinary line of a chosen bank and set; waiting on the memory image until a given
 //   share of a line list has been written back in every bank (the sweep's progress, seen at
 //   the memory only); memory holding the model's exact data of a list of lines; per-line
 //   memory write counts against expected ones. The Q-channel side
@@ -57,33 +57,7 @@ class gib_test_recount_base extends gib_test_lock_base;
             "%s: PWR_STATUS.CLEAN of bank %0d reads %0d, expected %0d", what, b, c[b], exp[b]));
   endtask
 
-  // ---- whole-cache command in two halves ------------------------------------------------
-  task maint_start(int unsigned op, string what);
-    logic [31:0] rd;
-    bit          err;
-    xfer(1'b1, R_MAINT_CMD, CMD_START | 32'(KIND_ALL << 4) | 32'(op), 4'hf, rd, err);
-    check(!err, $sformatf("%s: start answered PSLVERR", what));
-  endtask
-
-  // Polls MAINT_STATUS until DONE; st: the status read with DONE (0 when it never came)
-  task maint_wait(string what, output logic [31:0] st);
-    logic        [31:0] rd;
-    bit                 err;
-    int unsigned        n;
-    st = 0;
-    n  = 0;
-    do begin
-      xfer(1'b0, R_MAINT_STATUS, '0, 4'h0, rd, err);
-      check(!err, $sformatf("%s: MAINT_STATUS read answered PSLVERR", what));
-      n++;
-    end while (!rd[ST_DONE] && n < max_polls);
-    check(rd[ST_DONE], $sformatf("%s: no DONE after %0d status reads (status %08h)", what, n, rd));
-    if (!rd[ST_DONE]) return;
-    check(!rd[ST_BUSY], $sformatf("%s: BUSY still set with DONE (status %08h)", what, rd));
-    st = rd;
-    gib_dv_log::info(name, $sformatf("%s: DONE after %0d status reads, status %08h", what, n, rd));
-  endtask
-
+  // ---- whole-cache command ------------------------------------------------------------
   // A completed clean: DONE, no ERROR, WROTE as expected, never LOCKED (a clean skips window
   // lines with no status and cleans every other locked line)
   function void check_clean_status(logic [31:0] st, bit wrote, string what);

@@ -77,7 +77,7 @@ class gib_test_recount_release extends gib_test_recount_base;
     wr_counts(lo, lo_base);
     wr_counts(lw, lw_w0);
     check_clean(4'h0, "release case: dirty lines in every bank");
-    maint_start(OP_CLEAN, "whole-cache clean, window A active");
+    maint_start(OP_CLEAN, KIND_ALL, "whole-cache clean, window A active");
     wait_progress(lo, lo_base, REL_PCT, 400000, ok);
     check(ok, "release case: the sweep's progress was never seen");
     written_now(lo, lo_base, pre);
@@ -211,7 +211,7 @@ class gib_test_recount_release extends gib_test_recount_base;
     end
     wr_counts(lwn, lwn_w0);
     check_clean(4'h0, "activate case: dirty lines in every bank");
-    maint_start(OP_CLEAN, "whole-cache clean, window B off");
+    maint_start(OP_CLEAN, KIND_ALL, "whole-cache clean, window B off");
     wait_progress(lo, lo_base, EN_PCT, 400000, ok);
     check(ok, "activate case: the sweep's progress was never seen");
     wr_ok(car_reg(R_CAR_CTRL0, 0), CAR_EN, "window B enabled during the sweep");
