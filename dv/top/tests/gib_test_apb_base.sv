@@ -2,8 +2,9 @@
 //
 // Function: adds to the prefetch test base (register access, snapshot, prefetch monitor) an
 //   APB4 transfer with a chosen PSTRB, checked accesses that expect a value or PSLVERR, the
-//   error log and interrupt offsets of the register map (Register block chapter), and
-//   waiting for the irq pin in pclk cycles.
+//   error log, interrupt, Q_POLICY and PWR_STATUS offsets of the register map (Register block
+//   chapter), the quiesce policy (Q_POLICY.CLEAN_FIRST, applied by CFG_APPLY), and waiting for
+//   the irq pin in pclk cycles.
 // Latency, handshakes: APB accesses through the environment's APB interface, one at a time.
 class gib_test_apb_base extends gib_test_pf_base;
   localparam logic [11:0] R_MAINT_CMD = 12'h080;
@@ -14,6 +15,9 @@ class gib_test_apb_base extends gib_test_pf_base;
   localparam logic [11:0] R_ERR_CLEAR = 12'h0E0;
   localparam logic [11:0] R_ERR_INFO0 = 12'h100;
   localparam logic [11:0] R_PORT_WEIGHT = 12'h044;
+  localparam logic [11:0] R_Q_POLICY = 12'h05C;
+  localparam logic [11:0] R_PWR_STATUS = 12'h0A4;
+  localparam int unsigned PWR_CLEAN_LSB = 16;  // PWR_STATUS.CLEAN: bit 16 + b, bank b clean
   localparam logic [31:0] IRQ_ENABLE_RESET = 32'h0000_00AE;
   // Error kinds (gib_pkg::err_kind_e)
   localparam int unsigned K_ECC_CORR = 0;
@@ -97,6 +101,12 @@ class gib_test_apb_base extends gib_test_pf_base;
   function logic [11:0] err_reg(int unsigned k, int unsigned r);
     return R_ERR_INFO0 + 12'(16 * k + 4 * r);
   endfunction
+
+  // Q_POLICY: CLEAN_FIRST as given, DENY_PENDING 0; staged, so applied by CFG_APPLY
+  task set_policy(bit clean_first);
+    reg_wr_chk(R_Q_POLICY, 32'(clean_first), 32'(clean_first));
+    reg_wr(R_CFG_APPLY, 32'h1);
+  endtask
 
   // Waits up to n pclk cycles for the irq pin to take a level; false if it did not
   task wait_irq(bit level, int unsigned n, output bit seen);

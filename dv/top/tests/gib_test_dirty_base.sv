@@ -15,9 +15,6 @@
 // Latency, handshakes: APB accesses one at a time; memory write responses slowed (WLAT cycles)
 //   so that a whole-cache clean of a dirty cache lasts longer than a few APB accesses.
 class gib_test_dirty_base extends gib_test_lock_base;
-  localparam logic [11:0] R_Q_POLICY = 12'h05C;
-  localparam logic [11:0] R_PWR_STATUS = 12'h0A4;
-  localparam int unsigned PWR_CLEAN_LSB = 16;
   localparam int unsigned WLAT_MIN = 300;
   localparam int unsigned WLAT_MAX = 400;
 
@@ -47,11 +44,6 @@ class gib_test_dirty_base extends gib_test_lock_base;
     region_lines(wbase, way_bytes, lw);
     lall = lf;
     foreach (lw[i]) lall.push_back(lw[i]);
-  endtask
-
-  task set_policy(bit clean_first);
-    reg_wr_chk(R_Q_POLICY, 32'(clean_first), 32'(clean_first));
-    reg_wr(R_CFG_APPLY, 32'h1);
   endtask
 
   // Full-line writes of every line of q, spread over the ports, issued at once (one line of a

@@ -17,11 +17,7 @@
 // Latency, handshakes: ports idle around each register step; the Q-channel agent checks the
 //   LPI handshake rules; the checks at QACCEPTn run in the clk edge that samples it low.
 class gib_test_lock_clean_recount extends gib_test_lock_base;
-  localparam logic [11:0] R_Q_POLICY = 12'h05C;
-  localparam logic [11:0] R_PWR_STATUS = 12'h0A4;
-  localparam int unsigned PWR_CLEAN_LSB = 16;  // PWR_STATUS.CLEAN: bit 16 + b, bank b clean
   localparam int unsigned MAX_BANKS = 4;  // PWR_STATUS fields have a bit per bank up to 4
-  localparam logic [31:0] Q_CLEAN_FIRST = 32'h1;
   localparam longint WIN_BASE = 40'h00_4400_0000;
   localparam int unsigned WIN_LOG2 = 12;  // 4 KiB: 64 lines
   localparam int unsigned WR_OFFSET = 8;  // byte offset of the 8-byte write in each line
@@ -285,8 +281,7 @@ class gib_test_lock_clean_recount extends gib_test_lock_base;
     // ---- 5: release keeping the lines
     car_release_keep(0, 1'b0, {what, ": release keeping the lines"});
     // ---- 6: clean-first quiesce: accepted, every window line in memory at QACCEPTn low
-    reg_wr_chk(R_Q_POLICY, Q_CLEAN_FIRST, Q_CLEAN_FIRST);
-    reg_wr(R_CFG_APPLY, 32'h1);
+    set_policy(1'b1);
     w0 = env.sb.mem_wr_bursts;
     env.qch.request_quiesce(200000, accepted);
     check(accepted && env.qch.vif.qacceptn === 1'b0, $sformatf(

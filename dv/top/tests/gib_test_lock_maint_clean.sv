@@ -19,9 +19,6 @@
 // Latency, handshakes: APB accesses one at a time; the ports are idle around every command and
 //   the quiesce.
 class gib_test_lock_maint_clean extends gib_test_lock_base;
-  localparam logic [11:0] R_Q_POLICY = 12'h05C;
-  localparam logic [11:0] R_PWR_STATUS = 12'h0A4;
-  localparam int unsigned PWR_CLEAN_LSB = 16;
   localparam int unsigned FPART = 1;  // partition of the lockdown fills
   localparam int unsigned FREE_BANK = 1;  // the bank without window lines
   localparam longint REGION0 = 40'h00_4000_0000;
@@ -529,8 +526,7 @@ class gib_test_lock_maint_clean extends gib_test_lock_base;
     lmask    = top_ways(2);
     n_cases  = 0;
     n_failed = 0;
-    reg_wr_chk(R_Q_POLICY, 32'h1, 32'h1);  // clean first
-    reg_wr(R_CFG_APPLY, 32'h1);
+    set_policy(1'b1);
     c = 0;
     for (int unsigned s = S_RANGE; s <= S_ALL; s++) begin
       for (int unsigned op = OP_CLEAN; op <= OP_CLEAN_INVAL; op++) begin
@@ -541,8 +537,7 @@ class gib_test_lock_maint_clean extends gib_test_lock_base;
       end
     end
     gib_dv_log::info(name, $sformatf("%0d of %0d cases as specified", n_cases, c));
-    reg_wr_chk(R_Q_POLICY, 32'h0, 32'h0);
-    reg_wr(R_CFG_APPLY, 32'h1);
+    set_policy(1'b0);
     env.readback(name);
   endtask
 endclass

@@ -13,17 +13,11 @@
 // Latency, handshakes: ports idle around each request; the Q-channel agent checks the LPI
 //   handshake rules.
 class gib_test_lock_qch extends gib_test_lock_base;
-  localparam logic [11:0] R_Q_POLICY = 12'h05C;
   localparam int unsigned FPART = 1;
 
   function new(gib_tb_env env_i);
     super.new(env_i, "lock_qch");
   endfunction
-
-  task set_policy(bit clean_first);
-    reg_wr_chk(R_Q_POLICY, 32'(clean_first), 32'(clean_first));
-    reg_wr(R_CFG_APPLY, 32'h1);
-  endtask
 
   virtual task run();
     longint                               wbase;

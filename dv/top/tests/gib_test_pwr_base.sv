@@ -14,8 +14,6 @@
 class gib_test_pwr_base extends gib_test_maint_base;
   localparam logic [11:0] R_CG_CTRL = 12'h054;
   localparam logic [11:0] R_RET_CTRL = 12'h058;
-  localparam logic [11:0] R_Q_POLICY = 12'h05C;
-  localparam logic [11:0] R_PWR_STATUS = 12'h0A4;
   // Reset values (register map)
   localparam logic [31:0] CG_CTRL_RESET = 32'h0000_0801;
   localparam logic [31:0] RET_CTRL_RESET = 32'h1000_1000;

@@ -15,7 +15,6 @@
 // Latency, handshakes: APB accesses one at a time; no APB access while a test waits on the
 //   sweep's progress (the memory image is polled every cycle).
 class gib_test_recount_base extends gib_test_lock_base;
-  localparam logic [11:0] R_PWR_STATUS = 12'h0A4;
   localparam int unsigned PS_CLEAN = 16;  // PWR_STATUS.CLEAN, bit 16 + bank
   localparam longint OTAG = 64'h2000;  // tag of the ordinary lines
   // QREQn to QACCEPTn on a clean idle cache: the power controller specification's figure

@@ -18,8 +18,6 @@
 class gib_test_snqch_base extends gib_test_excl_base;
   localparam logic [11:0] R_CG_CTRL = 12'h054;
   localparam logic [11:0] R_RET_CTRL = 12'h058;
-  localparam logic [11:0] R_Q_POLICY = 12'h05C;
-  localparam logic [11:0] R_PWR_STATUS = 12'h0A4;
   localparam int unsigned QS_REQUEST = 1;
   localparam int unsigned QS_STOPPED = 2;
   localparam int unsigned QS_DENIED = 4;
