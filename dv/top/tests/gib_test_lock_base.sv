@@ -9,7 +9,8 @@
 //   number of times (a region of k * way_bytes, way_bytes = banks x sets x 64, holds k lines of
 //   every set); checks that a line was installed in a locked way (bank probe
 //   gib_tb_maint_cov) and that lines never read memory (watched lines of the memory model);
-//   the thrashing traffic generator.
+//   the bank and set of a line by the specification's hash, written apart from the design
+//   package; the thrashing traffic generator.
 // Latency, handshakes: APB accesses one at a time; model updates after the APB write's
 //   completion, when no access to the lines concerned is outstanding (chapter, Ordering).
 class gib_test_lock_base extends gib_test_maint_ops;
@@ -44,6 +45,7 @@ class gib_test_lock_base extends gib_test_maint_ops;
   localparam int unsigned ST_LOCKED = 4;
   localparam int unsigned IRQ_LOCK = 7;
   localparam int unsigned IRQ_MAINT_DONE = 6;
+  localparam int unsigned LINE_ADDR_BITS = 34;  // line address = address[39:6]
 
   gib_test_lock_thrash           thr;
   longint                        way_bytes;  // one line of every set of every bank
@@ -186,6 +188,31 @@ class gib_test_lock_base extends gib_test_maint_ops;
     rd_exp(R_LOCK_ERR_ADDR_HI, 32'((addr >> 32) & 8'hFF), '1, {what, ": LOCK_ERR_ADDR_HI"});
     rd_exp(R_LOCK_ERR_COUNT, 32'(count), '1, {what, ": LOCK_ERR_COUNT"});
   endtask
+
+  // ---- the specification's address fields ----------------------------------------------
+  // Bank of line address la by the specification's hash (Architecture chapter, Address fields
+  // and the bank hash), written here from the chapter, independently of the design package's
+  // gib_pkg::bank_of, so that the banks a test expects do not come from the design: bank bit j
+  // is the XOR of every line address bit i with i mod BB = j (BB = log2 of the bank count)
+  function int unsigned spec_bank_of(longint la);
+    int unsigned bb;
+    int unsigned b;
+    bb = $clog2(env.cfg.num_banks);
+    b  = 0;
+    if (bb == 0) return 0;
+    for (int unsigned i = 0; i < LINE_ADDR_BITS; i++) if (la[i]) b = b ^ (32'd1 << (i % bb));
+    return b;
+  endfunction
+
+  // Set index of line address la by the same chapter: la[BB+SW-1:BB]
+  function int unsigned spec_set_of(longint la);
+    return int'((la >> $clog2(env.cfg.num_banks)) & longint'(env.cfg.sets_per_bank - 1));
+  endfunction
+
+  // One number per bank and set: bank * sets + set
+  function int unsigned set_key(int unsigned bank, int unsigned set);
+    return bank * env.cfg.sets_per_bank + set;
+  endfunction
 
   // ---- lines ---------------------------------------------------------------------------
   // Byte addresses of the lines of [base, base + bytes)

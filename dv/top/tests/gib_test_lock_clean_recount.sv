@@ -7,8 +7,8 @@
 // Function: way 0 locked; a 4 KiB window (64 lines, each in its own bank and set, over every
 //   bank); one 8-byte write of random data at offset 8 of every line zero-fills it, dirty, in
 //   the locked way. PWR_STATUS.CLEAN must read 0 in every bank holding a dirty line (bank by
-//   the specification's XOR fold, computed here). A whole-cache clean writes no window line and
-//   CLEAN stays 0 there. After a release keeping the lines, a clean-first quiesce is accepted;
+//   the specification's XOR fold, the lockdown base's copy written apart from the design). A
+//   whole-cache clean writes no window line and CLEAN stays 0 there. After a release keeping the lines, a clean-first quiesce is accepted;
 //   when QACCEPTn falls every line has been written once with its image (zero but the 8
 //   bytes) and its write response given. After the exit every line hits with that data and
 //   every bank reads clean. Case 2 repeats this with the next 4 KiB (other sets) and an
@@ -35,22 +35,6 @@ class gib_test_lock_clean_recount extends gib_test_lock_base;
     set_bits  = $clog2(env.cfg.sets_per_bank);
   endfunction
 
-  // ---- address fields by the specification (Architecture chapter, Address fields and the
-  // bank hash): bank bit j is the XOR of every line-address bit i with i mod BB = j
-  function int unsigned spec_bank(longint a);
-    logic        [33:0] la;
-    int unsigned        b;
-    la = 34'(a >> 6);
-    b  = 0;
-    if (bank_bits == 0) return 0;
-    for (int unsigned i = 0; i < 34; i++) b = b ^ (int'(la[i]) << (i % bank_bits));
-    return b;
-  endfunction
-
-  function int unsigned spec_set(longint a);
-    return int'((a >> (6 + bank_bits)) & ((longint'(1) << set_bits) - 1));
-  endfunction
-
   // Image of a window line: zero-filled, then the 8 bytes written at WR_OFFSET
   function logic [511:0] win_image(longint a);
     logic [511:0] v;
@@ -69,11 +53,11 @@ class gib_test_lock_clean_recount extends gib_test_lock_base;
     longint      key;
     foreach (per_bank[i]) per_bank[i] = 0;
     foreach (q[i]) begin
-      b   = spec_bank(q[i]);
+      b   = spec_bank_of(q[i] >> 6);
       hb  = env.bank_of_addr(q[i]);
-      key = longint'(b) * env.cfg.sets_per_bank + spec_set(q[i]);
+      key = set_key(b, spec_set_of(q[i] >> 6));
       check(!seen.exists(key), $sformatf(
-            "%s: two window lines in bank %0d set %0d", what, b, spec_set(q[i])));
+            "%s: two window lines in bank %0d set %0d", what, b, spec_set_of(q[i] >> 6)));
       seen[key] = 1'b1;
       check(b == hb, $sformatf(
             "%s: line %010h: bank %0d by the specification's hash, %0d by the testbench's",
@@ -104,7 +88,7 @@ class gib_test_lock_clean_recount extends gib_test_lock_base;
     logic        [31:0] rd;
     int unsigned        n  [MAX_BANKS];
     foreach (n[b]) n[b] = 0;
-    foreach (dirty_q[i]) n[spec_bank(dirty_q[i])]++;
+    foreach (dirty_q[i]) n[spec_bank_of(dirty_q[i] >> 6)]++;
     reg_rd(R_PWR_STATUS, rd);
     for (int unsigned b = 0; b < MAX_BANKS; b++) begin
       if (b >= env.cfg.num_banks) begin
@@ -156,8 +140,8 @@ class gib_test_lock_clean_recount extends gib_test_lock_base;
               "%s: at QACCEPTn low line %010h (bank %0d) written %0d times, %s, %s",
               what,
               q[i],
-              spec_bank(
-                  q[i]
+              spec_bank_of(
+                  q[i] >> 6
               ),
               n_wr,
               img_s,
@@ -235,7 +219,8 @@ class gib_test_lock_clean_recount extends gib_test_lock_base;
       ord_la = (q[0] >> 6) ^ (longint'(1) << (bank_bits + set_bits)) ^
           (longint'(1) << (2 * bank_bits + set_bits));
       ord = ord_la << 6;
-      same_set = spec_bank(ord) == spec_bank(q[0]) && spec_set(ord) == spec_set(q[0]);
+      same_set = spec_bank_of(ord_la) == spec_bank_of(q[0] >> 6) &&
+          spec_set_of(ord_la) == spec_set_of(q[0] >> 6);
       check(same_set && !lk.in_window(ord), $sformatf(
             "%s: ordinary line %010h not in the bank and set of %010h or in the window",
             what,

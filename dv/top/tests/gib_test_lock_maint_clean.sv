@@ -58,31 +58,11 @@ class gib_test_lock_maint_clean extends gib_test_lock_base;
 
   logic [15:0] occ[int unsigned];  // ways holding a tracked line, per bank and set
   logic [15:0] lmask;
-  int unsigned bb;  // bank bits
   int unsigned n_cases;
   int unsigned n_failed;
 
   function new(gib_tb_env env_i);
     super.new(env_i, "lock_maint_clean");
-    bb = $clog2(env.cfg.num_banks);
-  endfunction
-
-  // ---- the specification's address fields (Architecture chapter, bank hash) -------------
-  // bank bit j = XOR of every line address bit i (0 to 33) with i mod BB = j
-  function int unsigned spec_bank(longint la);
-    int unsigned b;
-    b = 0;
-    if (bb == 0) return 0;
-    for (int unsigned i = 0; i < 34; i++) if (la[i]) b = b ^ (32'd1 << (i % bb));
-    return b;
-  endfunction
-
-  function int unsigned spec_set(longint la);
-    return int'((la >> bb) & longint'(env.cfg.sets_per_bank - 1));
-  endfunction
-
-  function int unsigned set_key(int unsigned bank, int unsigned set);
-    return bank * env.cfg.sets_per_bank + set;
   endfunction
 
   function string op_name(int unsigned op);
@@ -123,8 +103,8 @@ class gib_test_lock_maint_clean extends gib_test_lock_base;
     l.la            = la;
     l.kind          = kind;
     l.was_win       = kind == K_WIN;
-    l.bank          = spec_bank(la);
-    l.set           = spec_set(la);
+    l.bank          = spec_bank_of(la);
+    l.set           = spec_set_of(la);
     l.valid         = 1'b1;
     l.dirty         = 1'b1;
     l.data          = data;
@@ -410,7 +390,7 @@ class gib_test_lock_maint_clean extends gib_test_lock_base;
     // window lines in every bank but FREE_BANK: every fourth zero-filled by a read
     k = 0;
     for (int unsigned i = 0; i < WIN_PICK; i++) begin
-      if (spec_bank(wla + i) == FREE_BANK) continue;
+      if (spec_bank_of(wla + i) == FREE_BANK) continue;
       t = env.seq.line((k % 4) != 3, (wla + i) << 6, 8'(k % 16));
       track(wla + i, K_WIN, t.is_write ? wdata_line(t) : '0, what);
       env.masters[k%env.np].issue(t);
