@@ -8,8 +8,8 @@
 //   between a whole-cache command's start and its wait (maintenance base: maint_start,
 //   maint_wait) landed while the banks swept; waiting for a number of memory writes; the
 //   lines still dirty, known from the memory writes counted since a point (a line that has not
-//   been written back since its last store is dirty in the cache); the expected
-//   PWR_STATUS.CLEAN of every bank (1 exactly when it holds none of those lines: no tag parity
+//   been written back since its last store is dirty in the cache), whose banks the tests
+//   expect to read PWR_STATUS.CLEAN 0 and every other bank 1 (lockdown base: no tag parity
 //   error is injected, so the count is exact); a clean-first quiesce that must be accepted with
 //   every line's data in memory at QACCEPTn low.
 // Latency, handshakes: APB accesses one at a time; memory write responses slowed (WLAT cycles)
@@ -80,32 +80,6 @@ class gib_test_dirty_base extends gib_test_lock_base;
     d.delete();
     foreach (q[i]) if (mem_writes(q[i]) == c0[i]) d.push_back(q[i]);
   endfunction
-
-  // PWR_STATUS.CLEAN of every bank: 0 exactly for the banks that hold a line of d
-  task check_clean_bits(longint d[$], string what);
-    logic        [31:0] st;
-    logic        [ 3:0] exp;
-    int unsigned        n   [int unsigned];
-    exp = '0;
-    for (int unsigned b = 0; b < env.cfg.num_banks; b++) begin
-      exp[b] = 1'b1;
-      n[b]   = 0;
-    end
-    foreach (d[i]) begin
-      exp[env.bank_of_addr(d[i])] = 1'b0;
-      n[env.bank_of_addr(d[i])]++;
-    end
-    reg_rd(R_PWR_STATUS, st);
-    for (int unsigned b = 0; b < env.cfg.num_banks; b++) begin
-      check(st[PWR_CLEAN_LSB+b] == exp[b], $sformatf(
-            "%s: PWR_STATUS.CLEAN of bank %0d reads %0d with %0d dirty lines in it",
-            what,
-            b,
-            st[PWR_CLEAN_LSB+b],
-            n[b]
-            ));
-    end
-  endtask
 
   // Every line of q holds in memory the data the reference model expects; returns the count
   // of lines that do not (the first one reported)

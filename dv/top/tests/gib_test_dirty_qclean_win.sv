@@ -41,7 +41,7 @@ class gib_test_dirty_qclean_win extends gib_test_dirty_base;
     car_on(0, wbase, way_log2, "window 0");
     write_spread(lw, "window lines");
     car_release_keep(0, 1'b0, "release window 0 keeping its lines");
-    check_clean_bits(lall, "dirty before the quiesce");
+    check_pwr_clean_lines(lall, "dirty before the quiesce");
     set_policy(1'b1);
     wr_counts(lw, cw);
     w0       = env.sb.mem_wr_bursts;
@@ -81,14 +81,14 @@ class gib_test_dirty_qclean_win extends gib_test_dirty_base;
     gib_dv_log::info(name, $sformatf(
                      "%0d of %0d locked lines not written back by the quiesce", d.size(), lw.size()
                      ));
-    check_clean_bits(d, "after the quiesce");
+    check_pwr_clean_lines(d, "after the quiesce");
     // leave every line clean, then read every line back
     maint_start(OP_CLEAN, KIND_ALL, "final whole-cache clean");
     maint_wait("final whole-cache clean", st);
     mem_settle("final whole-cache clean");
     check(mem_mismatches(lall, "memory after the final clean") == 0,
           "lines not in memory after the final whole-cache clean");
-    check_clean_bits(none, "after the final clean");
+    check_pwr_clean_lines(none, "after the final clean");
     read_lines_spread(lall, "read-back of every line");
     lock_ways(16'h0, "unlock", refused);
     env.readback(name);

@@ -80,7 +80,7 @@ class gib_test_dirty_win_mid extends gib_test_dirty_base;
           ));
     check(d.size() < lw.size(), $sformatf(
           "%s: premise: every window line was left dirty (no pass ran without the window)", what));
-    check_clean_bits(d, {what, ": after the clean"});
+    check_pwr_clean_lines(d, {what, ": after the clean"});
   endtask
 
   virtual task run();
@@ -92,19 +92,19 @@ class gib_test_dirty_win_mid extends gib_test_dirty_base;
     write_spread(lf, "filler lines");
     car_on(0, wbase, way_log2, "window 0");
     write_spread(lw, "window lines");
-    check_clean_bits(lall, "phase 1 dirty");
+    check_pwr_clean_lines(lall, "phase 1 dirty");
     clean_with_car_write(1'b0, "phase 1 (release during the clean)", d);
     quiesce_clean_first(lall, "phase 1");
-    check_clean_bits(none, "phase 1 after the quiesce");
+    check_pwr_clean_lines(none, "phase 1 after the quiesce");
     // ---- phase 2: no window at the start, enabled during the clean
     write_spread(lf, "filler lines again");
     write_spread(lw, "window lines again, no window active");
-    check_clean_bits(lall, "phase 2 dirty");
+    check_pwr_clean_lines(lall, "phase 2 dirty");
     clean_with_car_write(1'b1, "phase 2 (enable during the clean)", d);
     car_release_keep(0, 1'b0, "phase 2: release window 0 keeping its lines");
-    check_clean_bits(d, "phase 2 after the release");
+    check_pwr_clean_lines(d, "phase 2 after the release");
     quiesce_clean_first(lall, "phase 2");
-    check_clean_bits(none, "phase 2 after the quiesce");
+    check_pwr_clean_lines(none, "phase 2 after the quiesce");
     read_lines_spread(lall, "read-back of every line");
     lock_ways(16'h0, "unlock", refused);
     env.readback(name);

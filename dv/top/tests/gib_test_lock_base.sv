@@ -10,7 +10,8 @@
 //   every set); checks that a line was installed in a locked way (bank probe
 //   gib_tb_maint_cov) and that lines never read memory (watched lines of the memory model);
 //   the bank and set of a line by the specification's hash, written apart from the design
-//   package; the thrashing traffic generator.
+//   package; PWR_STATUS.CLEAN of every bank against an expected mask or a list of dirty lines;
+//   the thrashing traffic generator.
 // Latency, handshakes: APB accesses one at a time; model updates after the APB write's
 //   completion, when no access to the lines concerned is outstanding (chapter, Ordering).
 class gib_test_lock_base extends gib_test_maint_ops;
@@ -46,6 +47,7 @@ class gib_test_lock_base extends gib_test_maint_ops;
   localparam int unsigned IRQ_LOCK = 7;
   localparam int unsigned IRQ_MAINT_DONE = 6;
   localparam int unsigned LINE_ADDR_BITS = 34;  // line address = address[39:6]
+  localparam int unsigned PWR_BANKS = 4;  // PWR_STATUS fields: a bit per bank, up to 4 banks
 
   gib_test_lock_thrash           thr;
   longint                        way_bytes;  // one line of every set of every bank
@@ -187,6 +189,54 @@ class gib_test_lock_base extends gib_test_maint_ops;
     rd_exp(R_LOCK_ERR_ADDR_LO, 32'(addr) & 32'hFFFF_FFC0, '1, {what, ": LOCK_ERR_ADDR_LO"});
     rd_exp(R_LOCK_ERR_ADDR_HI, 32'((addr >> 32) & 8'hFF), '1, {what, ": LOCK_ERR_ADDR_HI"});
     rd_exp(R_LOCK_ERR_COUNT, 32'(count), '1, {what, ": LOCK_ERR_COUNT"});
+  endtask
+
+  // PWR_STATUS.CLEAN against exp (bank b clean when exp[b]) in every bank; the bits of banks at
+  // or above NUM_BANKS must read 0 (Register block chapter, PWR_STATUS). nd[b]: the dirty lines
+  // the test knows in bank b, printed with a mismatch; -1 where the test does not count them
+  task check_pwr_clean_n(logic [3:0] exp, int nd[PWR_BANKS], string what);
+    logic [31:0] rd;
+    string       n_s;
+    reg_rd(R_PWR_STATUS, rd);
+    gib_dv_log::info(name, $sformatf(
+                     "%s: PWR_STATUS.CLEAN %h, expected %h", what, rd[PWR_CLEAN_LSB+:PWR_BANKS], exp
+                     ));
+    for (int unsigned b = 0; b < PWR_BANKS; b++) begin
+      if (b >= env.cfg.num_banks) begin
+        check(!rd[PWR_CLEAN_LSB+b], $sformatf(
+              "%s: PWR_STATUS %08h: CLEAN set for bank %0d beyond the banks", what, rd, b));
+        continue;
+      end
+      n_s = (nd[b] < 0) ? "" : $sformatf(" (%0d dirty lines)", nd[b]);
+      check(rd[PWR_CLEAN_LSB+b] == exp[b], $sformatf(
+            "%s: PWR_STATUS %08h: CLEAN of bank %0d reads %0d, expected %0d%s",
+            what,
+            rd,
+            b,
+            rd[PWR_CLEAN_LSB+b],
+            exp[b],
+            n_s
+            ));
+    end
+  endtask
+
+  // The same with no count of dirty lines
+  task check_pwr_clean(logic [3:0] exp, string what);
+    int nd[PWR_BANKS];
+    foreach (nd[b]) nd[b] = -1;
+    check_pwr_clean_n(exp, nd, what);
+  endtask
+
+  // PWR_STATUS.CLEAN 0 exactly in the banks that hold a line of d (byte addresses; bank by the
+  // specification's hash)
+  task check_pwr_clean_lines(longint d[$], string what);
+    int         nd [PWR_BANKS];
+    logic [3:0] exp;
+    foreach (nd[b]) nd[b] = 0;
+    foreach (d[i]) nd[spec_bank_of(d[i] >> 6)]++;
+    exp = '0;
+    for (int unsigned b = 0; b < env.cfg.num_banks; b++) exp[b] = nd[b] == 0;
+    check_pwr_clean_n(exp, nd, what);
   endtask
 
   // ---- the specification's address fields ----------------------------------------------

@@ -17,7 +17,6 @@
 // Latency, handshakes: ports idle around each register step; the Q-channel agent checks the
 //   LPI handshake rules; the checks at QACCEPTn run in the clk edge that samples it low.
 class gib_test_lock_clean_recount extends gib_test_lock_base;
-  localparam int unsigned MAX_BANKS = 4;  // PWR_STATUS fields have a bit per bank up to 4
   localparam longint WIN_BASE = 40'h00_4400_0000;
   localparam int unsigned WIN_LOG2 = 12;  // 4 KiB: 64 lines
   localparam int unsigned WR_OFFSET = 8;  // byte offset of the 8-byte write in each line
@@ -47,7 +46,7 @@ class gib_test_lock_clean_recount extends gib_test_lock_base;
   // hash of the specification agrees with the testbench's, and every bank holds a line
   function void check_window_spread(longint q[$], string what);
     bit          seen    [longint];
-    int unsigned per_bank[MAX_BANKS];
+    int unsigned per_bank[PWR_BANKS];
     int unsigned b;
     int unsigned hb;
     longint      key;
@@ -82,32 +81,6 @@ class gib_test_lock_clean_recount extends gib_test_lock_base;
   endfunction
 
   // ---- checks --------------------------------------------------------------------------
-  // PWR_STATUS.CLEAN of every bank: 0 exactly for the banks that hold a line of dirty_q;
-  // bits of banks at or above NUM_BANKS read 0
-  task check_clean(string what);
-    logic        [31:0] rd;
-    int unsigned        n  [MAX_BANKS];
-    foreach (n[b]) n[b] = 0;
-    foreach (dirty_q[i]) n[spec_bank_of(dirty_q[i] >> 6)]++;
-    reg_rd(R_PWR_STATUS, rd);
-    for (int unsigned b = 0; b < MAX_BANKS; b++) begin
-      if (b >= env.cfg.num_banks) begin
-        check(!rd[PWR_CLEAN_LSB+b], $sformatf(
-              "%s: PWR_STATUS %08h: CLEAN set for bank %0d beyond the banks", what, rd, b));
-        continue;
-      end
-      check(rd[PWR_CLEAN_LSB+b] == (n[b] == 0), $sformatf(
-            "%s: PWR_STATUS %08h: CLEAN of bank %0d reads %0d, expected %0d (%0d dirty lines)",
-            what,
-            rd,
-            b,
-            rd[PWR_CLEAN_LSB+b],
-            n[b] == 0,
-            n[b]
-            ));
-    end
-  endtask
-
   // In the edge that samples QACCEPTn low: every line of q written to memory exactly once with
   // its image, no write of it outstanding (its response given), no memory write at all
   // outstanding
@@ -234,7 +207,7 @@ class gib_test_lock_clean_recount extends gib_test_lock_base;
             "%s: ordinary line %010h not installed in an unlocked way", what, ord));
       dirty_q.push_back(ord);
     end
-    check_clean({what, ": after the window writes"});
+    check_pwr_clean_lines(dirty_q, {what, ": after the window writes"});
     // ---- 3: whole-cache clean: window lines skipped (no status), the ordinary line written
     w0      = env.sb.mem_wr_bursts;
     wr_prev = writes_of(prev);
@@ -262,7 +235,7 @@ class gib_test_lock_clean_recount extends gib_test_lock_base;
       void'(dirty_q.pop_back());
     end
     // ---- 4: every bank holding a window line is still not clean
-    check_clean({what, ": after the whole-cache clean"});
+    check_pwr_clean_lines(dirty_q, {what, ": after the whole-cache clean"});
     // ---- 5: release keeping the lines
     car_release_keep(0, 1'b0, {what, ": release keeping the lines"});
     // ---- 6: clean-first quiesce: accepted, every window line in memory at QACCEPTn low
@@ -305,7 +278,7 @@ class gib_test_lock_clean_recount extends gib_test_lock_base;
         break;
       end
     end
-    check_clean({what, ": after the quiesce"});
+    check_pwr_clean_lines(dirty_q, {what, ": after the quiesce"});
     reg_rd(R_LOCK_STATUS, rd);
     check(rd == 0, $sformatf("%s: LOCK_STATUS %08h at the end (no flag expected)", what, rd));
   endtask

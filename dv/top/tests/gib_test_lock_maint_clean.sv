@@ -165,24 +165,11 @@ class gib_test_lock_maint_clean extends gib_test_lock_base;
   endfunction
 
   // PWR_STATUS.CLEAN of every bank against the tracker
-  task check_pwr_clean(string what);
-    logic        [31:0] rd;
-    logic        [ 3:0] e;
-    int unsigned        nd [4];
-    e = exp_clean();
+  task check_tracker_clean(string what);
+    int nd[PWR_BANKS];
     foreach (nd[b]) nd[b] = 0;
     foreach (ln[i]) if (ln[i].valid && ln[i].dirty) nd[ln[i].bank]++;
-    reg_rd(R_PWR_STATUS, rd);
-    check(rd[PWR_CLEAN_LSB+:4] == e, $sformatf(
-          "%s: PWR_STATUS.CLEAN %b, expected %b (dirty lines per bank 3..0: %0d %0d %0d %0d)",
-          what,
-          rd[PWR_CLEAN_LSB+:4],
-          e,
-          nd[3],
-          nd[2],
-          nd[1],
-          nd[0]
-          ));
+    check_pwr_clean_n(exp_clean(), nd, what);
   endtask
 
   function string kind_name(int unsigned i);
@@ -328,7 +315,7 @@ class gib_test_lock_maint_clean extends gib_test_lock_base;
         occ[set_key(ln[i].bank, ln[i].set)][ln[i].way] = 1'b0;
       end
     end
-    check_pwr_clean(what);
+    check_tracker_clean(what);
   endtask
 
   // ---- the clean-first quiesce ---------------------------------------------------------
@@ -363,7 +350,7 @@ class gib_test_lock_maint_clean extends gib_test_lock_base;
           "%s: %0d line writes to memory, expected %0d", what, env.sb.mem_wr_bursts - bursts0, n_wr
           ));
     foreach (ln[i]) ln[i].dirty = 1'b0;
-    check_pwr_clean({what, ": after the exit"});
+    check_tracker_clean({what, ": after the exit"});
   endtask
 
   // ---- one case ------------------------------------------------------------------------
@@ -384,7 +371,7 @@ class gib_test_lock_maint_clean extends gib_test_lock_base;
     wla = (REGION0 + longint'(c) * REGION_STRIDE) >> 6;
     ln.delete();
     occ.delete();
-    check_pwr_clean({what, ": empty cache"});
+    check_tracker_clean({what, ": empty cache"});
     lock_ways(lmask, {what, ": lock"}, refused);
     car_on(0, wla << 6, WIN_LOG2, {what, ": window"});
     // window lines in every bank but FREE_BANK: every fourth zero-filled by a read
@@ -442,7 +429,7 @@ class gib_test_lock_maint_clean extends gib_test_lock_base;
           ln[i].way
           ));
     end
-    check_pwr_clean({what, ": after the writes"});
+    check_tracker_clean({what, ": after the writes"});
     // the operation
     case (scope)
       S_RANGE: run_cmd(op, incl, S_RANGE, wla, wla + 63, 0, 0, 0, what);
@@ -487,7 +474,7 @@ class gib_test_lock_maint_clean extends gib_test_lock_base;
         env.model.adopt_memory(env.mem, ln[i].la, ln[i].la);
       end
     end
-    check_pwr_clean({what, ": after the release"});
+    check_tracker_clean({what, ": after the release"});
     quiesce_clean({what, ": quiesce"});
     // empty the cache for the next case
     run_cmd(OP_CLEAN_INVAL, 1'b1, S_ALL, 0, 0, 0, 0, 0, {what, ": closing clean-invalidate"});

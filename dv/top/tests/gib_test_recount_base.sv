@@ -3,19 +3,18 @@
 //   Errors chapter, note 2; Way lockdown and cache-as-RAM chapter, Maintenance, Release,
 //   Q-channel and locked dirty lines; power controller specification, Quiesce sequence).
 //
-// Function: adds to the lockdown test base: PWR_STATUS.CLEAN per bank checked against an
-//   expected mask, the status checks of a whole-cache clean started without waiting
-//   (maintenance base: maint_start, maint_wait), so that a test acts on the registers while
-//   the sweep runs; the window line and the ordinary line of a chosen bank and set; waiting on the memory image until a given
-//   share of a line list has been written back in every bank (the sweep's progress, seen at
-//   the memory only); memory holding the model's exact data of a list of lines; per-line
-//   memory write counts against expected ones. The Q-channel side
+// Function: adds to the lockdown test base: the status checks of a whole-cache clean, also
+//   one started without waiting (maintenance base: maint_start, maint_wait), so that a test
+//   acts on the registers while the sweep runs; the window line and the ordinary line of a
+//   chosen bank and set; waiting on the memory image until a given share of a line list has
+//   been written back in every bank (the sweep's progress, seen at the memory only); memory
+//   holding the model's exact data of a list of lines; per-line memory write counts against
+//   expected ones. PWR_STATUS.CLEAN is checked by the lockdown base. The Q-channel side
 //   (power settings, quiesce, exit, the stopped state) comes from a power test base object,
 //   the tag parity injection and its log check from a parity test base object.
 // Latency, handshakes: APB accesses one at a time; no APB access while a test waits on the
 //   sweep's progress (the memory image is polled every cycle).
 class gib_test_recount_base extends gib_test_lock_base;
-  localparam int unsigned PS_CLEAN = 16;  // PWR_STATUS.CLEAN, bit 16 + bank
   localparam longint OTAG = 64'h2000;  // tag of the ordinary lines
   // QREQn to QACCEPTn on a clean idle cache: the power controller specification's figure
   // (Timing of QACCEPTn on a clean idle cache) and the requirement
@@ -38,23 +37,6 @@ class gib_test_recount_base extends gib_test_lock_base;
   function logic [3:0] all_banks();
     return 4'((32'h1 << nb) - 1);
   endfunction
-
-  // ---- status ---------------------------------------------------------------------------
-  task pwr_clean(output logic [3:0] c);
-    logic [31:0] rd;
-    reg_rd(R_PWR_STATUS, rd);
-    c = rd[PS_CLEAN+:4] & all_banks();
-  endtask
-
-  // PWR_STATUS.CLEAN must equal exp in every bank
-  task check_clean(logic [3:0] exp, string what);
-    logic [3:0] c;
-    pwr_clean(c);
-    gib_dv_log::info(name, $sformatf("%s: PWR_STATUS.CLEAN %h, expected %h", what, c, exp));
-    for (int unsigned b = 0; b < nb; b++)
-      check(c[b] == exp[b], $sformatf(
-            "%s: PWR_STATUS.CLEAN of bank %0d reads %0d, expected %0d", what, b, c[b], exp[b]));
-  endtask
 
   // ---- whole-cache command ------------------------------------------------------------
   // A completed clean: DONE, no ERROR, WROTE as expected, never LOCKED (a clean skips window

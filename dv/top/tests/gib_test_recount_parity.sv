@@ -64,7 +64,7 @@ class gib_test_recount_parity extends gib_test_recount_base;
       for (int unsigned k = 0; k < NOSETS; k++) lo.push_back(ord_line(b, OSET0 + k));
     end
     write_spread(lo, "ordinary dirty lines");
-    check_clean(4'(32'h1 << pbank), "dirty lines everywhere but bank P");
+    check_pwr_clean(4'(32'h1 << pbank), "dirty lines everywhere but bank P");
     // ---- a tag parity error in bank P, in an unlocked way holding a clean line
     la = ord_line(pbank, PSET, OTAG + 1);
     one(0, env.seq.line(1'b0, la, 8'h21), "read of the line that gets the tag error");
@@ -85,7 +85,7 @@ class gib_test_recount_parity extends gib_test_recount_base;
     reg_rd(R_IRQ_RAW, rd);
     check(rd[gib_test_parity_base::IRQ_TAG_PARITY], $sformatf(
           "IRQ_RAW %08h without the tag parity bit", rd));
-    check_clean(4'h0, "after the tag parity error (bank P suspect)");
+    check_pwr_clean(4'h0, "after the tag parity error (bank P suspect)");
     // ---- whole-cache clean with the window active
     wr_counts(lw, lw_w0);
     wr_counts(lo, lo_w0);
@@ -96,7 +96,7 @@ class gib_test_recount_parity extends gib_test_recount_base;
     check_mem_model(lo, "ordinary lines after the first clean");
     check_writes(lw, lw_w0, 0, "window lines after the clean with the window active");
     exp = all_banks() & ~wmask & ~4'(32'h1 << pbank);
-    check_clean(exp, "after the whole-cache clean with the window active");
+    check_pwr_clean(exp, "after the whole-cache clean with the window active");
     // ---- release keeping the lines, then a whole-cache clean that recounts
     car_release_keep(0, 1'b0, "release keeping the lines");
     maint_cmd(OP_CLEAN, KIND_ALL, "whole-cache clean after the release", st);
@@ -105,7 +105,7 @@ class gib_test_recount_parity extends gib_test_recount_base;
     check_writes(lw, lw_w0, 1, "window lines after the clean following the release");
     check_mem_model(lw, "window lines after the release and the clean");
     check_writes(lo, lo_w0, 1, "ordinary lines after the second clean");
-    check_clean(all_banks(), "after the whole-cache clean following the release");
+    check_pwr_clean(all_banks(), "after the whole-cache clean following the release");
     // ---- clean-first quiesce of a clean idle cache
     clean_first_policy();
     env.cycles(200);

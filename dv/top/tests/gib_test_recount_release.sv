@@ -76,7 +76,7 @@ class gib_test_recount_release extends gib_test_recount_base;
     write_spread(lo, "ordinary dirty lines");
     wr_counts(lo, lo_base);
     wr_counts(lw, lw_w0);
-    check_clean(4'h0, "release case: dirty lines in every bank");
+    check_pwr_clean(4'h0, "release case: dirty lines in every bank");
     maint_start(OP_CLEAN, KIND_ALL, "whole-cache clean, window A active");
     wait_progress(lo, lo_base, REL_PCT, 400000, ok);
     check(ok, "release case: the sweep's progress was never seen");
@@ -157,7 +157,7 @@ class gib_test_recount_release extends gib_test_recount_base;
             "release case, premise: the release did not land mid-sweep in bank %0d", bb));
       exp[bb] = rem[bb] == 0;
     end
-    check_clean(exp, "release case: after the sweep");
+    check_pwr_clean(exp, "release case: after the sweep");
     // ---- clean-first quiesce: writes every remaining line
     clean_first_policy();
     env.cycles(100);
@@ -177,7 +177,7 @@ class gib_test_recount_release extends gib_test_recount_base;
     // nothing is left to write
     maint_cmd(OP_CLEAN, KIND_ALL, "whole-cache clean after the quiesce", st);
     check_clean_status(st, 1'b0, "whole-cache clean after the quiesce");
-    check_clean(all_banks(), "after the release case");
+    check_pwr_clean(all_banks(), "after the release case");
   endtask
 
   task case_activate();
@@ -210,7 +210,7 @@ class gib_test_recount_release extends gib_test_recount_base;
       has_win[b] = 1'b1;
     end
     wr_counts(lwn, lwn_w0);
-    check_clean(4'h0, "activate case: dirty lines in every bank");
+    check_pwr_clean(4'h0, "activate case: dirty lines in every bank");
     maint_start(OP_CLEAN, KIND_ALL, "whole-cache clean, window B off");
     wait_progress(lo, lo_base, EN_PCT, 400000, ok);
     check(ok, "activate case: the sweep's progress was never seen");
@@ -241,7 +241,7 @@ class gib_test_recount_release extends gib_test_recount_base;
     check_writes(lo, lo_base, 1, "activate case: ordinary lines");
     check_mem_model(lo, "activate case: ordinary lines");
     check_writes(lwn, lwn_w0, 0, "activate case: window lines (window active)");
-    check_clean(all_banks() & ~has_win, "activate case: after the sweep");
+    check_pwr_clean(all_banks() & ~has_win, "activate case: after the sweep");
     // ---- release keeping the lines; a clean-first quiesce writes them all
     car_release_keep(0, 1'b0, "release of window B after the sweep");
     env.cycles(100);
