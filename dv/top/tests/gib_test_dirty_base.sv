@@ -3,10 +3,10 @@
 //   Maintenance and Q-channel; power controller specification, Quiesce sequence).
 //
 // Function: two locked ways; a filler region (one line of every set of every bank, ordinary
-//   ways) and a window region of window 0 (one line of every set, locked ways); full-line
-//   writes of a line list; MAINT_STATUS.BUSY, so that a test knows that a register write
-//   between a whole-cache command's start and its wait (maintenance base: maint_start,
-//   maint_wait) landed while the banks swept; waiting for a number of memory writes; the
+//   ways) and a window region of window 0 (one line of every set, locked ways);
+//   MAINT_STATUS.BUSY, so that a test knows that a register write between a whole-cache
+//   command's start and its wait (maintenance base: maint_start, maint_wait) landed while the
+//   banks swept; waiting for a number of memory writes; the
 //   lines still dirty, known from the memory writes counted since a point (a line that has not
 //   been written back since its last store is dirty in the cache), whose banks the tests
 //   expect to read PWR_STATUS.CLEAN 0 and every other bank 1 (lockdown base: no tag parity
@@ -44,13 +44,6 @@ class gib_test_dirty_base extends gib_test_lock_base;
     region_lines(wbase, way_bytes, lw);
     lall = lf;
     foreach (lw[i]) lall.push_back(lw[i]);
-  endtask
-
-  // Full-line writes of every line of q, spread over the ports, issued at once (one line of a
-  // set per list, so window misses of one set never overlap)
-  task write_spread(longint q[$], string what);
-    foreach (q[i]) env.masters[i%env.np].issue(env.seq.line(1'b1, q[i], 8'(i % 16)));
-    env.wait_idle(400000 + 100 * q.size(), what);
   endtask
 
   // MAINT_STATUS.BUSY now

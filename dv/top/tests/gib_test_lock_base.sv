@@ -11,7 +11,8 @@
 //   gib_tb_maint_cov) and that lines never read memory (watched lines of the memory model);
 //   the bank and set of a line by the specification's hash, written apart from the design
 //   package; PWR_STATUS.CLEAN of every bank against an expected mask or a list of dirty lines;
-//   the thrashing traffic generator.
+//   full-line writes and line reads of a list spread over the ports; the thrashing traffic
+//   generator.
 // Latency, handshakes: APB accesses one at a time; model updates after the APB write's
 //   completion, when no access to the lines concerned is outstanding (chapter, Ordering).
 class gib_test_lock_base extends gib_test_maint_ops;
@@ -195,8 +196,8 @@ class gib_test_lock_base extends gib_test_maint_ops;
   // or above NUM_BANKS must read 0 (Register block chapter, PWR_STATUS). nd[b]: the dirty lines
   // the test knows in bank b, printed with a mismatch; -1 where the test does not count them
   task check_pwr_clean_n(logic [3:0] exp, int nd[PWR_BANKS], string what);
-    logic [31:0] rd;
-    string       n_s;
+    logic  [31:0] rd;
+    string        n_s;
     reg_rd(R_PWR_STATUS, rd);
     gib_dv_log::info(name, $sformatf(
                      "%s: PWR_STATUS.CLEAN %h, expected %h", what, rd[PWR_CLEAN_LSB+:PWR_BANKS], exp
@@ -230,10 +231,10 @@ class gib_test_lock_base extends gib_test_maint_ops;
   // PWR_STATUS.CLEAN 0 exactly in the banks that hold a line of d (byte addresses; bank by the
   // specification's hash)
   task check_pwr_clean_lines(longint d[$], string what);
-    int         nd [PWR_BANKS];
+    int         nd  [PWR_BANKS];
     logic [3:0] exp;
     foreach (nd[b]) nd[b] = 0;
-    foreach (d[i]) nd[spec_bank_of(d[i] >> 6)]++;
+    foreach (d[i]) nd[spec_bank_of(d[i]>>6)]++;
     exp = '0;
     for (int unsigned b = 0; b < env.cfg.num_banks; b++) exp[b] = nd[b] == 0;
     check_pwr_clean_n(exp, nd, what);
@@ -366,6 +367,14 @@ class gib_test_lock_base extends gib_test_maint_ops;
     foreach (q[i]) n += mem_reads(q[i]);
     return n;
   endfunction
+
+  // Full-line writes of every line of q spread over the ports, issued at once and waited for,
+  // 400000 cycles and per_line more a line at the most (the dirty-count tests keep one line of
+  // a set per list, so that window misses of one set never overlap)
+  task write_spread(longint q[$], string what, int unsigned per_line = 100);
+    foreach (q[i]) env.masters[i%env.np].issue(env.seq.line(1'b1, q[i], 8'(i % 16)));
+    env.wait_idle(400000 + per_line * q.size(), what);
+  endtask
 
   // Line reads of every line of q spread over the ports, issued at once and waited for
   task read_lines_spread(longint q[$], string what);

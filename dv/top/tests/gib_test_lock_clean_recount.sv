@@ -8,12 +8,12 @@
 //   bank); one 8-byte write of random data at offset 8 of every line zero-fills it, dirty, in
 //   the locked way. PWR_STATUS.CLEAN must read 0 in every bank holding a dirty line (bank by
 //   the specification's XOR fold, the lockdown base's copy written apart from the design). A
-//   whole-cache clean writes no window line and CLEAN stays 0 there. After a release keeping the lines, a clean-first quiesce is accepted;
-//   when QACCEPTn falls every line has been written once with its image (zero but the 8
-//   bytes) and its write response given. After the exit every line hits with that data and
-//   every bank reads clean. Case 2 repeats this with the next 4 KiB (other sets) and an
-//   ordinary dirty line in an unlocked way of a set holding a window line: the whole-cache
-//   clean writes that line only.
+//   whole-cache clean writes no window line and CLEAN stays 0 there. After a release keeping
+//   the lines, a clean-first quiesce is accepted; when QACCEPTn falls every line has been
+//   written once with its image (zero but the 8 bytes) and its write response given. After
+//   the exit every line hits with that data and every bank reads clean. Case 2 repeats this
+//   with the next 4 KiB (other sets) and an ordinary dirty line in an unlocked way of a set
+//   holding a window line: the whole-cache clean writes that line only.
 // Latency, handshakes: ports idle around each register step; the Q-channel agent checks the
 //   LPI handshake rules; the checks at QACCEPTn run in the clk edge that samples it low.
 class gib_test_lock_clean_recount extends gib_test_lock_base;

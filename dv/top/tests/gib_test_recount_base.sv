@@ -16,6 +16,7 @@
 //   sweep's progress (the memory image is polled every cycle).
 class gib_test_recount_base extends gib_test_lock_base;
   localparam longint OTAG = 64'h2000;  // tag of the ordinary lines
+  localparam int unsigned SPREAD_WAIT = 200;  // cycles a line of write_spread is given
   // QREQn to QACCEPTn on a clean idle cache: the power controller specification's figure
   // (Timing of QACCEPTn on a clean idle cache) and the requirement
   localparam int unsigned QACCEPT_SPEC_MAX = 9;
@@ -69,12 +70,6 @@ class gib_test_recount_base extends gib_test_lock_base;
   function longint ord_line(int unsigned b, int unsigned s, longint tag = OTAG);
     return env.line_addr(b, s, tag);
   endfunction
-
-  // Full-line writes of every line of q, spread over the ports, issued at once
-  task write_spread(longint q[$], string what);
-    foreach (q[i]) env.masters[i%env.np].issue(env.seq.line(1'b1, q[i], 8'(i % 16)));
-    env.wait_idle(400000 + 200 * q.size(), what);
-  endtask
 
   // Lines of q written to memory at least once more than base gives
   function void written_now(longint q[$], int unsigned base[$], ref bit w[$]);

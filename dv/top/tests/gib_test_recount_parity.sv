@@ -58,12 +58,12 @@ class gib_test_recount_parity extends gib_test_recount_base;
     car_on(0, WBASE, way_log2, "window");
     for (int unsigned b = 0; b < pbank; b++)
       for (int unsigned s = 0; s < ns; s++) lw.push_back(win_line(WBASE, b, s));
-    write_spread(lw, "window lines");
+    write_spread(lw, "window lines", SPREAD_WAIT);
     for (int unsigned b = 0; b < nb; b++) begin
       if (b == pbank) continue;
       for (int unsigned k = 0; k < NOSETS; k++) lo.push_back(ord_line(b, OSET0 + k));
     end
-    write_spread(lo, "ordinary dirty lines");
+    write_spread(lo, "ordinary dirty lines", SPREAD_WAIT);
     check_pwr_clean(4'(32'h1 << pbank), "dirty lines everywhere but bank P");
     // ---- a tag parity error in bank P, in an unlocked way holding a clean line
     la = ord_line(pbank, PSET, OTAG + 1);

@@ -72,8 +72,8 @@ class gib_test_recount_release extends gib_test_recount_base;
     car_on(0, WBASE_A, way_log2, "window A");
     for (int unsigned bb = 0; bb < nb; bb++)
       for (int unsigned s = 0; s < ns; s++) lw.push_back(win_line(WBASE_A, bb, s));
-    write_spread(lw, "window lines A");
-    write_spread(lo, "ordinary dirty lines");
+    write_spread(lw, "window lines A", SPREAD_WAIT);
+    write_spread(lo, "ordinary dirty lines", SPREAD_WAIT);
     wr_counts(lo, lo_base);
     wr_counts(lw, lw_w0);
     check_pwr_clean(4'h0, "release case: dirty lines in every bank");
@@ -193,7 +193,7 @@ class gib_test_recount_release extends gib_test_recount_base;
     bit                 accepted;
     longint             fig;
     int unsigned        bad;
-    write_spread(lo, "ordinary lines written again");
+    write_spread(lo, "ordinary lines written again", SPREAD_WAIT);
     wr_counts(lo, lo_base);
     // window B programmed, off
     reg_wr_chk(car_reg(R_CAR_BASE_LO0, 0), 32'(WBASE_B) & 32'hFFFF_F000,
@@ -216,7 +216,7 @@ class gib_test_recount_release extends gib_test_recount_base;
     check(ok, "activate case: the sweep's progress was never seen");
     wr_ok(car_reg(R_CAR_CTRL0, 0), CAR_EN, "window B enabled during the sweep");
     lk.window_on(0, WBASE_B, way_log2);
-    write_spread(lwn, "window B lines written during the sweep");
+    write_spread(lwn, "window B lines written during the sweep", SPREAD_WAIT);
     written_now(lo, lo_base, post_wr);
     check_running("activate case: after the window writes");
     bad = 0;
