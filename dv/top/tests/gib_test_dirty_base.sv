@@ -3,20 +3,18 @@
 //   Maintenance and Q-channel; power controller specification, Quiesce sequence).
 //
 // Function: two locked ways; a filler region (one line of every set of every bank, ordinary
-//   ways) and a window region of window 0 (one line of every set, locked ways); full-line
-//   writes of a line list; a whole-cache command started over APB and polled apart, so that a
-//   register write can land while the banks sweep; waiting for a number of memory writes; the
+//   ways) and a window region of window 0 (one line of every set, locked ways);
+//   MAINT_STATUS.BUSY, so that a test knows that a register write between a whole-cache
+//   command's start and its wait (maintenance base: maint_start, maint_wait) landed while the
+//   banks swept; waiting for a number of memory writes; the
 //   lines still dirty, known from the memory writes counted since a point (a line that has not
-//   been written back since its last store is dirty in the cache); the expected
-//   PWR_STATUS.CLEAN of every bank (1 exactly when it holds none of those lines: no tag parity
+//   been written back since its last store is dirty in the cache), whose banks the tests
+//   expect to read PWR_STATUS.CLEAN 0 and every other bank 1 (lockdown base: no tag parity
 //   error is injected, so the count is exact); a clean-first quiesce that must be accepted with
 //   every line's data in memory at QACCEPTn low.
 // Latency, handshakes: APB accesses one at a time; memory write responses slowed (WLAT cycles)
 //   so that a whole-cache clean of a dirty cache lasts longer than a few APB accesses.
 class gib_test_dirty_base extends gib_test_lock_base;
-  localparam logic [11:0] R_Q_POLICY = 12'h05C;
-  localparam logic [11:0] R_PWR_STATUS = 12'h0A4;
-  localparam int unsigned PWR_CLEAN_LSB = 16;
   localparam int unsigned WLAT_MIN = 300;
   localparam int unsigned WLAT_MAX = 400;
 
@@ -48,44 +46,11 @@ class gib_test_dirty_base extends gib_test_lock_base;
     foreach (lw[i]) lall.push_back(lw[i]);
   endtask
 
-  task set_policy(bit clean_first);
-    reg_wr_chk(R_Q_POLICY, 32'(clean_first), 32'(clean_first));
-    reg_wr(R_CFG_APPLY, 32'h1);
-  endtask
-
-  // Full-line writes of every line of q, spread over the ports, issued at once (one line of a
-  // set per list, so window misses of one set never overlap)
-  task write_spread(longint q[$], string what);
-    foreach (q[i]) env.masters[i%env.np].issue(env.seq.line(1'b1, q[i], 8'(i % 16)));
-    env.wait_idle(400000 + 100 * q.size(), what);
-  endtask
-
-  // Whole-cache command: started here, completion polled by wait_done
-  task start_whole(int unsigned op, string what);
-    logic [31:0] rd;
-    bit          err;
-    xfer(1'b1, R_MAINT_CMD, CMD_START | 32'(KIND_ALL << 4) | 32'(op), 4'hf, rd, err);
-    check(!err, $sformatf("%s: start answered PSLVERR", what));
-  endtask
-
   // MAINT_STATUS.BUSY now
   task maint_busy(output bit busy);
     logic [31:0] rd;
     reg_rd(R_MAINT_STATUS, rd);
     busy = rd[ST_BUSY];
-  endtask
-
-  task wait_done(string what, output logic [31:0] st);
-    logic        [31:0] rd;
-    int unsigned        n;
-    n = 0;
-    do begin
-      reg_rd(R_MAINT_STATUS, rd);
-      n++;
-    end while (!rd[ST_DONE] && n < max_polls);
-    check(rd[ST_DONE] && !rd[ST_BUSY], $sformatf(
-          "%s: no DONE after %0d status reads (status %08h)", what, n, rd));
-    st = rd;
   endtask
 
   // Waits until n memory writes have been made since the count w0 (false on a time-out)
@@ -108,32 +73,6 @@ class gib_test_dirty_base extends gib_test_lock_base;
     d.delete();
     foreach (q[i]) if (mem_writes(q[i]) == c0[i]) d.push_back(q[i]);
   endfunction
-
-  // PWR_STATUS.CLEAN of every bank: 0 exactly for the banks that hold a line of d
-  task check_clean_bits(longint d[$], string what);
-    logic        [31:0] st;
-    logic        [ 3:0] exp;
-    int unsigned        n   [int unsigned];
-    exp = '0;
-    for (int unsigned b = 0; b < env.cfg.num_banks; b++) begin
-      exp[b] = 1'b1;
-      n[b]   = 0;
-    end
-    foreach (d[i]) begin
-      exp[env.bank_of_addr(d[i])] = 1'b0;
-      n[env.bank_of_addr(d[i])]++;
-    end
-    reg_rd(R_PWR_STATUS, st);
-    for (int unsigned b = 0; b < env.cfg.num_banks; b++) begin
-      check(st[PWR_CLEAN_LSB+b] == exp[b], $sformatf(
-            "%s: PWR_STATUS.CLEAN of bank %0d reads %0d with %0d dirty lines in it",
-            what,
-            b,
-            st[PWR_CLEAN_LSB+b],
-            n[b]
-            ));
-    end
-  endtask
 
   // Every line of q holds in memory the data the reference model expects; returns the count
   // of lines that do not (the first one reported)

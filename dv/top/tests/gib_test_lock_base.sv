@@ -9,7 +9,10 @@
 //   number of times (a region of k * way_bytes, way_bytes = banks x sets x 64, holds k lines of
 //   every set); checks that a line was installed in a locked way (bank probe
 //   gib_tb_maint_cov) and that lines never read memory (watched lines of the memory model);
-//   the thrashing traffic generator.
+//   the bank and set of a line by the specification's hash, written apart from the design
+//   package; PWR_STATUS.CLEAN of every bank against an expected mask or a list of dirty lines;
+//   full-line writes and line reads of a list spread over the ports; the thrashing traffic
+//   generator.
 // Latency, handshakes: APB accesses one at a time; model updates after the APB write's
 //   completion, when no access to the lines concerned is outstanding (chapter, Ordering).
 class gib_test_lock_base extends gib_test_maint_ops;
@@ -44,6 +47,8 @@ class gib_test_lock_base extends gib_test_maint_ops;
   localparam int unsigned ST_LOCKED = 4;
   localparam int unsigned IRQ_LOCK = 7;
   localparam int unsigned IRQ_MAINT_DONE = 6;
+  localparam int unsigned LINE_ADDR_BITS = 34;  // line address = address[39:6]
+  localparam int unsigned PWR_BANKS = 4;  // PWR_STATUS fields: a bit per bank, up to 4 banks
 
   gib_test_lock_thrash           thr;
   longint                        way_bytes;  // one line of every set of every bank
@@ -187,6 +192,79 @@ class gib_test_lock_base extends gib_test_maint_ops;
     rd_exp(R_LOCK_ERR_COUNT, 32'(count), '1, {what, ": LOCK_ERR_COUNT"});
   endtask
 
+  // PWR_STATUS.CLEAN against exp (bank b clean when exp[b]) in every bank; the bits of banks at
+  // or above NUM_BANKS must read 0 (Register block chapter, PWR_STATUS). nd[b]: the dirty lines
+  // the test knows in bank b, printed with a mismatch; -1 where the test does not count them
+  task check_pwr_clean_n(logic [3:0] exp, int nd[PWR_BANKS], string what);
+    logic  [31:0] rd;
+    string        n_s;
+    reg_rd(R_PWR_STATUS, rd);
+    gib_dv_log::info(name, $sformatf(
+                     "%s: PWR_STATUS.CLEAN %h, expected %h", what, rd[PWR_CLEAN_LSB+:PWR_BANKS], exp
+                     ));
+    for (int unsigned b = 0; b < PWR_BANKS; b++) begin
+      if (b >= env.cfg.num_banks) begin
+        check(!rd[PWR_CLEAN_LSB+b], $sformatf(
+              "%s: PWR_STATUS %08h: CLEAN set for bank %0d beyond the banks", what, rd, b));
+        continue;
+      end
+      n_s = (nd[b] < 0) ? "" : $sformatf(" (%0d dirty lines)", nd[b]);
+      check(rd[PWR_CLEAN_LSB+b] == exp[b], $sformatf(
+            "%s: PWR_STATUS %08h: CLEAN of bank %0d reads %0d, expected %0d%s",
+            what,
+            rd,
+            b,
+            rd[PWR_CLEAN_LSB+b],
+            exp[b],
+            n_s
+            ));
+    end
+  endtask
+
+  // The same with no count of dirty lines
+  task check_pwr_clean(logic [3:0] exp, string what);
+    int nd[PWR_BANKS];
+    foreach (nd[b]) nd[b] = -1;
+    check_pwr_clean_n(exp, nd, what);
+  endtask
+
+  // PWR_STATUS.CLEAN 0 exactly in the banks that hold a line of d (byte addresses; bank by the
+  // specification's hash)
+  task check_pwr_clean_lines(longint d[$], string what);
+    int         nd  [PWR_BANKS];
+    logic [3:0] exp;
+    foreach (nd[b]) nd[b] = 0;
+    foreach (d[i]) nd[spec_bank_of(d[i]>>6)]++;
+    exp = '0;
+    for (int unsigned b = 0; b < env.cfg.num_banks; b++) exp[b] = nd[b] == 0;
+    check_pwr_clean_n(exp, nd, what);
+  endtask
+
+  // ---- the specification's address fields ----------------------------------------------
+  // Bank of line address la by the specification's hash (Architecture chapter, Address fields
+  // and the bank hash), written here from the chapter, independently of the design package's
+  // gib_pkg::bank_of, so that the banks a test expects do not come from the design: bank bit j
+  // is the XOR of every line address bit i with i mod BB = j (BB = log2 of the bank count)
+  function int unsigned spec_bank_of(longint la);
+    int unsigned bb;
+    int unsigned b;
+    bb = $clog2(env.cfg.num_banks);
+    b  = 0;
+    if (bb == 0) return 0;
+    for (int unsigned i = 0; i < LINE_ADDR_BITS; i++) if (la[i]) b = b ^ (32'd1 << (i % bb));
+    return b;
+  endfunction
+
+  // Set index of line address la by the same chapter: la[BB+SW-1:BB]
+  function int unsigned spec_set_of(longint la);
+    return int'((la >> $clog2(env.cfg.num_banks)) & longint'(env.cfg.sets_per_bank - 1));
+  endfunction
+
+  // One number per bank and set: bank * sets + set
+  function int unsigned set_key(int unsigned bank, int unsigned set);
+    return bank * env.cfg.sets_per_bank + set;
+  endfunction
+
   // ---- lines ---------------------------------------------------------------------------
   // Byte addresses of the lines of [base, base + bytes)
   function void region_lines(longint base, longint bytes, ref longint q[$]);
@@ -289,6 +367,14 @@ class gib_test_lock_base extends gib_test_maint_ops;
     foreach (q[i]) n += mem_reads(q[i]);
     return n;
   endfunction
+
+  // Full-line writes of every line of q spread over the ports, issued at once and waited for,
+  // 400000 cycles and per_line more a line at the most (the dirty-count tests keep one line of
+  // a set per list, so that window misses of one set never overlap)
+  task write_spread(longint q[$], string what, int unsigned per_line = 100);
+    foreach (q[i]) env.masters[i%env.np].issue(env.seq.line(1'b1, q[i], 8'(i % 16)));
+    env.wait_idle(400000 + per_line * q.size(), what);
+  endtask
 
   // Line reads of every line of q spread over the ports, issued at once and waited for
   task read_lines_spread(longint q[$], string what);

@@ -7,21 +7,16 @@
 // Function: way 0 locked; a 4 KiB window (64 lines, each in its own bank and set, over every
 //   bank); one 8-byte write of random data at offset 8 of every line zero-fills it, dirty, in
 //   the locked way. PWR_STATUS.CLEAN must read 0 in every bank holding a dirty line (bank by
-//   the specification's XOR fold, computed here). A whole-cache clean writes no window line and
-//   CLEAN stays 0 there. After a release keeping the lines, a clean-first quiesce is accepted;
-//   when QACCEPTn falls every line has been written once with its image (zero but the 8
-//   bytes) and its write response given. After the exit every line hits with that data and
-//   every bank reads clean. Case 2 repeats this with the next 4 KiB (other sets) and an
-//   ordinary dirty line in an unlocked way of a set holding a window line: the whole-cache
-//   clean writes that line only.
+//   the specification's XOR fold, the lockdown base's copy written apart from the design). A
+//   whole-cache clean writes no window line and CLEAN stays 0 there. After a release keeping
+//   the lines, a clean-first quiesce is accepted; when QACCEPTn falls every line has been
+//   written once with its image (zero but the 8 bytes) and its write response given. After
+//   the exit every line hits with that data and every bank reads clean. Case 2 repeats this
+//   with the next 4 KiB (other sets) and an ordinary dirty line in an unlocked way of a set
+//   holding a window line: the whole-cache clean writes that line only.
 // Latency, handshakes: ports idle around each register step; the Q-channel agent checks the
 //   LPI handshake rules; the checks at QACCEPTn run in the clk edge that samples it low.
 class gib_test_lock_clean_recount extends gib_test_lock_base;
-  localparam logic [11:0] R_Q_POLICY = 12'h05C;
-  localparam logic [11:0] R_PWR_STATUS = 12'h0A4;
-  localparam int unsigned PWR_CLEAN_LSB = 16;  // PWR_STATUS.CLEAN: bit 16 + b, bank b clean
-  localparam int unsigned MAX_BANKS = 4;  // PWR_STATUS fields have a bit per bank up to 4
-  localparam logic [31:0] Q_CLEAN_FIRST = 32'h1;
   localparam longint WIN_BASE = 40'h00_4400_0000;
   localparam int unsigned WIN_LOG2 = 12;  // 4 KiB: 64 lines
   localparam int unsigned WR_OFFSET = 8;  // byte offset of the 8-byte write in each line
@@ -39,22 +34,6 @@ class gib_test_lock_clean_recount extends gib_test_lock_base;
     set_bits  = $clog2(env.cfg.sets_per_bank);
   endfunction
 
-  // ---- address fields by the specification (Architecture chapter, Address fields and the
-  // bank hash): bank bit j is the XOR of every line-address bit i with i mod BB = j
-  function int unsigned spec_bank(longint a);
-    logic        [33:0] la;
-    int unsigned        b;
-    la = 34'(a >> 6);
-    b  = 0;
-    if (bank_bits == 0) return 0;
-    for (int unsigned i = 0; i < 34; i++) b = b ^ (int'(la[i]) << (i % bank_bits));
-    return b;
-  endfunction
-
-  function int unsigned spec_set(longint a);
-    return int'((a >> (6 + bank_bits)) & ((longint'(1) << set_bits) - 1));
-  endfunction
-
   // Image of a window line: zero-filled, then the 8 bytes written at WR_OFFSET
   function logic [511:0] win_image(longint a);
     logic [511:0] v;
@@ -67,17 +46,17 @@ class gib_test_lock_clean_recount extends gib_test_lock_base;
   // hash of the specification agrees with the testbench's, and every bank holds a line
   function void check_window_spread(longint q[$], string what);
     bit          seen    [longint];
-    int unsigned per_bank[MAX_BANKS];
+    int unsigned per_bank[PWR_BANKS];
     int unsigned b;
     int unsigned hb;
     longint      key;
     foreach (per_bank[i]) per_bank[i] = 0;
     foreach (q[i]) begin
-      b   = spec_bank(q[i]);
+      b   = spec_bank_of(q[i] >> 6);
       hb  = env.bank_of_addr(q[i]);
-      key = longint'(b) * env.cfg.sets_per_bank + spec_set(q[i]);
+      key = set_key(b, spec_set_of(q[i] >> 6));
       check(!seen.exists(key), $sformatf(
-            "%s: two window lines in bank %0d set %0d", what, b, spec_set(q[i])));
+            "%s: two window lines in bank %0d set %0d", what, b, spec_set_of(q[i] >> 6)));
       seen[key] = 1'b1;
       check(b == hb, $sformatf(
             "%s: line %010h: bank %0d by the specification's hash, %0d by the testbench's",
@@ -102,32 +81,6 @@ class gib_test_lock_clean_recount extends gib_test_lock_base;
   endfunction
 
   // ---- checks --------------------------------------------------------------------------
-  // PWR_STATUS.CLEAN of every bank: 0 exactly for the banks that hold a line of dirty_q;
-  // bits of banks at or above NUM_BANKS read 0
-  task check_clean(string what);
-    logic        [31:0] rd;
-    int unsigned        n  [MAX_BANKS];
-    foreach (n[b]) n[b] = 0;
-    foreach (dirty_q[i]) n[spec_bank(dirty_q[i])]++;
-    reg_rd(R_PWR_STATUS, rd);
-    for (int unsigned b = 0; b < MAX_BANKS; b++) begin
-      if (b >= env.cfg.num_banks) begin
-        check(!rd[PWR_CLEAN_LSB+b], $sformatf(
-              "%s: PWR_STATUS %08h: CLEAN set for bank %0d beyond the banks", what, rd, b));
-        continue;
-      end
-      check(rd[PWR_CLEAN_LSB+b] == (n[b] == 0), $sformatf(
-            "%s: PWR_STATUS %08h: CLEAN of bank %0d reads %0d, expected %0d (%0d dirty lines)",
-            what,
-            rd,
-            b,
-            rd[PWR_CLEAN_LSB+b],
-            n[b] == 0,
-            n[b]
-            ));
-    end
-  endtask
-
   // In the edge that samples QACCEPTn low: every line of q written to memory exactly once with
   // its image, no write of it outstanding (its response given), no memory write at all
   // outstanding
@@ -160,8 +113,8 @@ class gib_test_lock_clean_recount extends gib_test_lock_base;
               "%s: at QACCEPTn low line %010h (bank %0d) written %0d times, %s, %s",
               what,
               q[i],
-              spec_bank(
-                  q[i]
+              spec_bank_of(
+                  q[i] >> 6
               ),
               n_wr,
               img_s,
@@ -239,7 +192,8 @@ class gib_test_lock_clean_recount extends gib_test_lock_base;
       ord_la = (q[0] >> 6) ^ (longint'(1) << (bank_bits + set_bits)) ^
           (longint'(1) << (2 * bank_bits + set_bits));
       ord = ord_la << 6;
-      same_set = spec_bank(ord) == spec_bank(q[0]) && spec_set(ord) == spec_set(q[0]);
+      same_set = spec_bank_of(ord_la) == spec_bank_of(q[0] >> 6) &&
+          spec_set_of(ord_la) == spec_set_of(q[0] >> 6);
       check(same_set && !lk.in_window(ord), $sformatf(
             "%s: ordinary line %010h not in the bank and set of %010h or in the window",
             what,
@@ -253,7 +207,7 @@ class gib_test_lock_clean_recount extends gib_test_lock_base;
             "%s: ordinary line %010h not installed in an unlocked way", what, ord));
       dirty_q.push_back(ord);
     end
-    check_clean({what, ": after the window writes"});
+    check_pwr_clean_lines(dirty_q, {what, ": after the window writes"});
     // ---- 3: whole-cache clean: window lines skipped (no status), the ordinary line written
     w0      = env.sb.mem_wr_bursts;
     wr_prev = writes_of(prev);
@@ -281,12 +235,11 @@ class gib_test_lock_clean_recount extends gib_test_lock_base;
       void'(dirty_q.pop_back());
     end
     // ---- 4: every bank holding a window line is still not clean
-    check_clean({what, ": after the whole-cache clean"});
+    check_pwr_clean_lines(dirty_q, {what, ": after the whole-cache clean"});
     // ---- 5: release keeping the lines
     car_release_keep(0, 1'b0, {what, ": release keeping the lines"});
     // ---- 6: clean-first quiesce: accepted, every window line in memory at QACCEPTn low
-    reg_wr_chk(R_Q_POLICY, Q_CLEAN_FIRST, Q_CLEAN_FIRST);
-    reg_wr(R_CFG_APPLY, 32'h1);
+    set_policy(1'b1);
     w0 = env.sb.mem_wr_bursts;
     env.qch.request_quiesce(200000, accepted);
     check(accepted && env.qch.vif.qacceptn === 1'b0, $sformatf(
@@ -325,7 +278,7 @@ class gib_test_lock_clean_recount extends gib_test_lock_base;
         break;
       end
     end
-    check_clean({what, ": after the quiesce"});
+    check_pwr_clean_lines(dirty_q, {what, ": after the quiesce"});
     reg_rd(R_LOCK_STATUS, rd);
     check(rd == 0, $sformatf("%s: LOCK_STATUS %08h at the end (no flag expected)", what, rd));
   endtask

@@ -19,9 +19,6 @@
 // Latency, handshakes: APB accesses one at a time; the ports are idle around every command and
 //   the quiesce.
 class gib_test_lock_maint_clean extends gib_test_lock_base;
-  localparam logic [11:0] R_Q_POLICY = 12'h05C;
-  localparam logic [11:0] R_PWR_STATUS = 12'h0A4;
-  localparam int unsigned PWR_CLEAN_LSB = 16;
   localparam int unsigned FPART = 1;  // partition of the lockdown fills
   localparam int unsigned FREE_BANK = 1;  // the bank without window lines
   localparam longint REGION0 = 40'h00_4000_0000;
@@ -61,31 +58,11 @@ class gib_test_lock_maint_clean extends gib_test_lock_base;
 
   logic [15:0] occ[int unsigned];  // ways holding a tracked line, per bank and set
   logic [15:0] lmask;
-  int unsigned bb;  // bank bits
   int unsigned n_cases;
   int unsigned n_failed;
 
   function new(gib_tb_env env_i);
     super.new(env_i, "lock_maint_clean");
-    bb = $clog2(env.cfg.num_banks);
-  endfunction
-
-  // ---- the specification's address fields (Architecture chapter, bank hash) -------------
-  // bank bit j = XOR of every line address bit i (0 to 33) with i mod BB = j
-  function int unsigned spec_bank(longint la);
-    int unsigned b;
-    b = 0;
-    if (bb == 0) return 0;
-    for (int unsigned i = 0; i < 34; i++) if (la[i]) b = b ^ (32'd1 << (i % bb));
-    return b;
-  endfunction
-
-  function int unsigned spec_set(longint la);
-    return int'((la >> bb) & longint'(env.cfg.sets_per_bank - 1));
-  endfunction
-
-  function int unsigned set_key(int unsigned bank, int unsigned set);
-    return bank * env.cfg.sets_per_bank + set;
   endfunction
 
   function string op_name(int unsigned op);
@@ -126,8 +103,8 @@ class gib_test_lock_maint_clean extends gib_test_lock_base;
     l.la            = la;
     l.kind          = kind;
     l.was_win       = kind == K_WIN;
-    l.bank          = spec_bank(la);
-    l.set           = spec_set(la);
+    l.bank          = spec_bank_of(la);
+    l.set           = spec_set_of(la);
     l.valid         = 1'b1;
     l.dirty         = 1'b1;
     l.data          = data;
@@ -188,24 +165,11 @@ class gib_test_lock_maint_clean extends gib_test_lock_base;
   endfunction
 
   // PWR_STATUS.CLEAN of every bank against the tracker
-  task check_pwr_clean(string what);
-    logic        [31:0] rd;
-    logic        [ 3:0] e;
-    int unsigned        nd [4];
-    e = exp_clean();
+  task check_tracker_clean(string what);
+    int nd[PWR_BANKS];
     foreach (nd[b]) nd[b] = 0;
     foreach (ln[i]) if (ln[i].valid && ln[i].dirty) nd[ln[i].bank]++;
-    reg_rd(R_PWR_STATUS, rd);
-    check(rd[PWR_CLEAN_LSB+:4] == e, $sformatf(
-          "%s: PWR_STATUS.CLEAN %b, expected %b (dirty lines per bank 3..0: %0d %0d %0d %0d)",
-          what,
-          rd[PWR_CLEAN_LSB+:4],
-          e,
-          nd[3],
-          nd[2],
-          nd[1],
-          nd[0]
-          ));
+    check_pwr_clean_n(exp_clean(), nd, what);
   endtask
 
   function string kind_name(int unsigned i);
@@ -351,7 +315,7 @@ class gib_test_lock_maint_clean extends gib_test_lock_base;
         occ[set_key(ln[i].bank, ln[i].set)][ln[i].way] = 1'b0;
       end
     end
-    check_pwr_clean(what);
+    check_tracker_clean(what);
   endtask
 
   // ---- the clean-first quiesce ---------------------------------------------------------
@@ -386,7 +350,7 @@ class gib_test_lock_maint_clean extends gib_test_lock_base;
           "%s: %0d line writes to memory, expected %0d", what, env.sb.mem_wr_bursts - bursts0, n_wr
           ));
     foreach (ln[i]) ln[i].dirty = 1'b0;
-    check_pwr_clean({what, ": after the exit"});
+    check_tracker_clean({what, ": after the exit"});
   endtask
 
   // ---- one case ------------------------------------------------------------------------
@@ -407,13 +371,13 @@ class gib_test_lock_maint_clean extends gib_test_lock_base;
     wla = (REGION0 + longint'(c) * REGION_STRIDE) >> 6;
     ln.delete();
     occ.delete();
-    check_pwr_clean({what, ": empty cache"});
+    check_tracker_clean({what, ": empty cache"});
     lock_ways(lmask, {what, ": lock"}, refused);
     car_on(0, wla << 6, WIN_LOG2, {what, ": window"});
     // window lines in every bank but FREE_BANK: every fourth zero-filled by a read
     k = 0;
     for (int unsigned i = 0; i < WIN_PICK; i++) begin
-      if (spec_bank(wla + i) == FREE_BANK) continue;
+      if (spec_bank_of(wla + i) == FREE_BANK) continue;
       t = env.seq.line((k % 4) != 3, (wla + i) << 6, 8'(k % 16));
       track(wla + i, K_WIN, t.is_write ? wdata_line(t) : '0, what);
       env.masters[k%env.np].issue(t);
@@ -465,7 +429,7 @@ class gib_test_lock_maint_clean extends gib_test_lock_base;
           ln[i].way
           ));
     end
-    check_pwr_clean({what, ": after the writes"});
+    check_tracker_clean({what, ": after the writes"});
     // the operation
     case (scope)
       S_RANGE: run_cmd(op, incl, S_RANGE, wla, wla + 63, 0, 0, 0, what);
@@ -510,7 +474,7 @@ class gib_test_lock_maint_clean extends gib_test_lock_base;
         env.model.adopt_memory(env.mem, ln[i].la, ln[i].la);
       end
     end
-    check_pwr_clean({what, ": after the release"});
+    check_tracker_clean({what, ": after the release"});
     quiesce_clean({what, ": quiesce"});
     // empty the cache for the next case
     run_cmd(OP_CLEAN_INVAL, 1'b1, S_ALL, 0, 0, 0, 0, 0, {what, ": closing clean-invalidate"});
@@ -529,8 +493,7 @@ class gib_test_lock_maint_clean extends gib_test_lock_base;
     lmask    = top_ways(2);
     n_cases  = 0;
     n_failed = 0;
-    reg_wr_chk(R_Q_POLICY, 32'h1, 32'h1);  // clean first
-    reg_wr(R_CFG_APPLY, 32'h1);
+    set_policy(1'b1);
     c = 0;
     for (int unsigned s = S_RANGE; s <= S_ALL; s++) begin
       for (int unsigned op = OP_CLEAN; op <= OP_CLEAN_INVAL; op++) begin
@@ -541,8 +504,7 @@ class gib_test_lock_maint_clean extends gib_test_lock_base;
       end
     end
     gib_dv_log::info(name, $sformatf("%0d of %0d cases as specified", n_cases, c));
-    reg_wr_chk(R_Q_POLICY, 32'h0, 32'h0);
-    reg_wr(R_CFG_APPLY, 32'h1);
+    set_policy(1'b0);
     env.readback(name);
   endtask
 endclass

@@ -3,21 +3,20 @@
 //   Errors chapter, note 2; Way lockdown and cache-as-RAM chapter, Maintenance, Release,
 //   Q-channel and locked dirty lines; power controller specification, Quiesce sequence).
 //
-// Function: adds to the lockdown test base: PWR_STATUS.CLEAN per bank checked against an
-//   expected mask, a whole-cache command started without waiting and its completion polled
-//   apart, so that a test acts on the registers while the sweep runs; the window line and
-//   the ordinary line of a chosen bank and set; waiting on the memory image until a given
-//   share of a line list has been written back in every bank (the sweep's progress, seen at
-//   the memory only); memory holding the model's exact data of a list of lines; per-line
-//   memory write counts against expected ones. The Q-channel side
+// Function: adds to the lockdown test base: the status checks of a whole-cache clean, also
+//   one started without waiting (maintenance base: maint_start, maint_wait), so that a test
+//   acts on the registers while the sweep runs; the window line and the ordinary line of a
+//   chosen bank and set; waiting on the memory image until a given share of a line list has
+//   been written back in every bank (the sweep's progress, seen at the memory only); memory
+//   holding the model's exact data of a list of lines; per-line memory write counts against
+//   expected ones. PWR_STATUS.CLEAN is checked by the lockdown base. The Q-channel side
 //   (power settings, quiesce, exit, the stopped state) comes from a power test base object,
 //   the tag parity injection and its log check from a parity test base object.
 // Latency, handshakes: APB accesses one at a time; no APB access while a test waits on the
 //   sweep's progress (the memory image is polled every cycle).
 class gib_test_recount_base extends gib_test_lock_base;
-  localparam logic [11:0] R_PWR_STATUS = 12'h0A4;
-  localparam int unsigned PS_CLEAN = 16;  // PWR_STATUS.CLEAN, bit 16 + bank
   localparam longint OTAG = 64'h2000;  // tag of the ordinary lines
+  localparam int unsigned SPREAD_WAIT = 200;  // cycles a line of write_spread is given
   // QREQn to QACCEPTn on a clean idle cache: the power controller specification's figure
   // (Timing of QACCEPTn on a clean idle cache) and the requirement
   localparam int unsigned QACCEPT_SPEC_MAX = 9;
@@ -40,50 +39,7 @@ class gib_test_recount_base extends gib_test_lock_base;
     return 4'((32'h1 << nb) - 1);
   endfunction
 
-  // ---- status ---------------------------------------------------------------------------
-  task pwr_clean(output logic [3:0] c);
-    logic [31:0] rd;
-    reg_rd(R_PWR_STATUS, rd);
-    c = rd[PS_CLEAN+:4] & all_banks();
-  endtask
-
-  // PWR_STATUS.CLEAN must equal exp in every bank
-  task check_clean(logic [3:0] exp, string what);
-    logic [3:0] c;
-    pwr_clean(c);
-    gib_dv_log::info(name, $sformatf("%s: PWR_STATUS.CLEAN %h, expected %h", what, c, exp));
-    for (int unsigned b = 0; b < nb; b++)
-      check(c[b] == exp[b], $sformatf(
-            "%s: PWR_STATUS.CLEAN of bank %0d reads %0d, expected %0d", what, b, c[b], exp[b]));
-  endtask
-
-  // ---- whole-cache command in two halves ------------------------------------------------
-  task maint_start(int unsigned op, string what);
-    logic [31:0] rd;
-    bit          err;
-    xfer(1'b1, R_MAINT_CMD, CMD_START | 32'(KIND_ALL << 4) | 32'(op), 4'hf, rd, err);
-    check(!err, $sformatf("%s: start answered PSLVERR", what));
-  endtask
-
-  // Polls MAINT_STATUS until DONE; st: the status read with DONE (0 when it never came)
-  task maint_wait(string what, output logic [31:0] st);
-    logic        [31:0] rd;
-    bit                 err;
-    int unsigned        n;
-    st = 0;
-    n  = 0;
-    do begin
-      xfer(1'b0, R_MAINT_STATUS, '0, 4'h0, rd, err);
-      check(!err, $sformatf("%s: MAINT_STATUS read answered PSLVERR", what));
-      n++;
-    end while (!rd[ST_DONE] && n < max_polls);
-    check(rd[ST_DONE], $sformatf("%s: no DONE after %0d status reads (status %08h)", what, n, rd));
-    if (!rd[ST_DONE]) return;
-    check(!rd[ST_BUSY], $sformatf("%s: BUSY still set with DONE (status %08h)", what, rd));
-    st = rd;
-    gib_dv_log::info(name, $sformatf("%s: DONE after %0d status reads, status %08h", what, n, rd));
-  endtask
-
+  // ---- whole-cache command ------------------------------------------------------------
   // A completed clean: DONE, no ERROR, WROTE as expected, never LOCKED (a clean skips window
   // lines with no status and cleans every other locked line)
   function void check_clean_status(logic [31:0] st, bit wrote, string what);
@@ -114,12 +70,6 @@ class gib_test_recount_base extends gib_test_lock_base;
   function longint ord_line(int unsigned b, int unsigned s, longint tag = OTAG);
     return env.line_addr(b, s, tag);
   endfunction
-
-  // Full-line writes of every line of q, spread over the ports, issued at once
-  task write_spread(longint q[$], string what);
-    foreach (q[i]) env.masters[i%env.np].issue(env.seq.line(1'b1, q[i], 8'(i % 16)));
-    env.wait_idle(400000 + 200 * q.size(), what);
-  endtask
 
   // Lines of q written to memory at least once more than base gives
   function void written_now(longint q[$], int unsigned base[$], ref bit w[$]);

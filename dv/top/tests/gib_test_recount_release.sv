@@ -72,12 +72,12 @@ class gib_test_recount_release extends gib_test_recount_base;
     car_on(0, WBASE_A, way_log2, "window A");
     for (int unsigned bb = 0; bb < nb; bb++)
       for (int unsigned s = 0; s < ns; s++) lw.push_back(win_line(WBASE_A, bb, s));
-    write_spread(lw, "window lines A");
-    write_spread(lo, "ordinary dirty lines");
+    write_spread(lw, "window lines A", SPREAD_WAIT);
+    write_spread(lo, "ordinary dirty lines", SPREAD_WAIT);
     wr_counts(lo, lo_base);
     wr_counts(lw, lw_w0);
-    check_clean(4'h0, "release case: dirty lines in every bank");
-    maint_start(OP_CLEAN, "whole-cache clean, window A active");
+    check_pwr_clean(4'h0, "release case: dirty lines in every bank");
+    maint_start(OP_CLEAN, KIND_ALL, "whole-cache clean, window A active");
     wait_progress(lo, lo_base, REL_PCT, 400000, ok);
     check(ok, "release case: the sweep's progress was never seen");
     written_now(lo, lo_base, pre);
@@ -157,7 +157,7 @@ class gib_test_recount_release extends gib_test_recount_base;
             "release case, premise: the release did not land mid-sweep in bank %0d", bb));
       exp[bb] = rem[bb] == 0;
     end
-    check_clean(exp, "release case: after the sweep");
+    check_pwr_clean(exp, "release case: after the sweep");
     // ---- clean-first quiesce: writes every remaining line
     clean_first_policy();
     env.cycles(100);
@@ -177,7 +177,7 @@ class gib_test_recount_release extends gib_test_recount_base;
     // nothing is left to write
     maint_cmd(OP_CLEAN, KIND_ALL, "whole-cache clean after the quiesce", st);
     check_clean_status(st, 1'b0, "whole-cache clean after the quiesce");
-    check_clean(all_banks(), "after the release case");
+    check_pwr_clean(all_banks(), "after the release case");
   endtask
 
   task case_activate();
@@ -193,7 +193,7 @@ class gib_test_recount_release extends gib_test_recount_base;
     bit                 accepted;
     longint             fig;
     int unsigned        bad;
-    write_spread(lo, "ordinary lines written again");
+    write_spread(lo, "ordinary lines written again", SPREAD_WAIT);
     wr_counts(lo, lo_base);
     // window B programmed, off
     reg_wr_chk(car_reg(R_CAR_BASE_LO0, 0), 32'(WBASE_B) & 32'hFFFF_F000,
@@ -210,13 +210,13 @@ class gib_test_recount_release extends gib_test_recount_base;
       has_win[b] = 1'b1;
     end
     wr_counts(lwn, lwn_w0);
-    check_clean(4'h0, "activate case: dirty lines in every bank");
-    maint_start(OP_CLEAN, "whole-cache clean, window B off");
+    check_pwr_clean(4'h0, "activate case: dirty lines in every bank");
+    maint_start(OP_CLEAN, KIND_ALL, "whole-cache clean, window B off");
     wait_progress(lo, lo_base, EN_PCT, 400000, ok);
     check(ok, "activate case: the sweep's progress was never seen");
     wr_ok(car_reg(R_CAR_CTRL0, 0), CAR_EN, "window B enabled during the sweep");
     lk.window_on(0, WBASE_B, way_log2);
-    write_spread(lwn, "window B lines written during the sweep");
+    write_spread(lwn, "window B lines written during the sweep", SPREAD_WAIT);
     written_now(lo, lo_base, post_wr);
     check_running("activate case: after the window writes");
     bad = 0;
@@ -241,7 +241,7 @@ class gib_test_recount_release extends gib_test_recount_base;
     check_writes(lo, lo_base, 1, "activate case: ordinary lines");
     check_mem_model(lo, "activate case: ordinary lines");
     check_writes(lwn, lwn_w0, 0, "activate case: window lines (window active)");
-    check_clean(all_banks() & ~has_win, "activate case: after the sweep");
+    check_pwr_clean(all_banks() & ~has_win, "activate case: after the sweep");
     // ---- release keeping the lines; a clean-first quiesce writes them all
     car_release_keep(0, 1'b0, "release of window B after the sweep");
     env.cycles(100);
