@@ -480,25 +480,28 @@ routing only (15 ps margin); the fast-corner hold margins of the routed runs abo
 Verification figures (`.ci/run` on a clean clone with an empty HOME, on this machine's 8
 cores):
 
-- The run of this tree's code (README edits after it): `make elab` 2 of 2, `make lint` 92
-  of 92, `make formal` 7 of 7 (bank credits, MSHR allocator, prefetch buffer, Q-channel
-  states, weighted crossbar arbiter, FIFO data order, round-robin arbiter); `make test`
-  (coverage-instrumented models) 578 passed, 0 failed, 8 known failing; `make coverage`:
-  lines 99.0%, branches 98.4% of `rtl/` (every exclusion reasoned in
-  `dv/coverage/exclusions.txt`), test-plan cover points 55 of 55; `make mutants` 46 killed,
-  2 proved equivalent (SymbiYosys miters, `dv/mutants/equiv.sh`), 1 waived with its reason,
-  none survived (49 deliberate one-line faults, `dv/mutants/rtl.tsv` 30 over the units with
-  15 in control logic and `dv/mutants/cells.tsv` 19 in the common cells, each applied to a
-  copy only). CI passed. After the run only test classes changed (the refetch, snoop error
-  and snoop quiesce tests share their repeated sequences in their base classes, every check
-  kept; the snoop test bases' copied helpers moved into their common base) and the README:
-  the 32 tests of those classes were rerun with `make test TESTS=...` (28 pass, the known
-  failing fail on the same check), and `make lint` passes; the rest was not rerun.
+- The run of this tree's code (tree d69a678; test classes and the README changed after it,
+  below): `make elab` 2 of 2, `make lint` 92 of 92, `make formal` 7 of 7 (bank credits, MSHR
+  allocator, prefetch buffer, Q-channel states, weighted crossbar arbiter, FIFO data order,
+  round-robin arbiter); `make test` (coverage-instrumented models) 590 passed, 0 failed, 10
+  known failing; `make coverage`: lines 99.0%, branches 98.4% of `rtl/` (every exclusion
+  reasoned in `dv/coverage/exclusions.txt`), test-plan cover points 55 of 55; `make mutants`
+  46 killed, 2 proved equivalent (SymbiYosys miters, `dv/mutants/equiv.sh`), 1 waived with
+  its reason, none survived (49 deliberate one-line faults, `dv/mutants/rtl.tsv` 30 over the
+  units with 15 in control logic and `dv/mutants/cells.tsv` 19 in the common cells, each
+  applied to a copy only). CI passed. After the run only test classes changed (the new
+  recount, dirty-count and lockdown tests call shared helpers of their bases: the
+  maintenance command's start and wait, the `PWR_STATUS.CLEAN` check, the specification's
+  bank hash, the quiesce policy write; every check kept) and the README: 232 tests of the
+  classes that derive from the changed bases were rerun with `make test TESTS=...` on the
+  change before its merge (227 pass, the 5 known failing among them fail on the same
+  checks), and 5 on the merged tree (3 pass, `top_refetch_fixed_ue` and its `_client` twin
+  known failing on the same checks), and `make lint` passes; the rest was not rerun.
 - Verilator counts statements in procedural blocks and `?:` arms only, not continuous
   assignments; toggle coverage is not measured.
-- CI time of that run: 2,452 s for the first target and 1,109 s for `make mutants`, 59.4
-  minutes from start to end on 8 cores, beside two to four layouts the whole time: over the
-  half-hour aim. It was not measured on two cores or on an idle machine.
+- CI time of that run: 1,123 s for the first target and 275 s for `make mutants`, 23.3
+  minutes from start to end on 8 cores, beside two helpers' test runs (no layout): within the
+  half-hour aim on 8 cores. It was not measured on two cores.
 
 ## Known issues
 
@@ -725,23 +728,26 @@ Targets and sign-off not met or not measured:
   pair across a crossbar: either costs a cycle and the read hit latency is at its 10-cycle
   limit (crossbar chapter, Decision); no path runs from one unit's state through the crossbar
   into another unit's RAM pins.
-- CI time: 59.4 minutes on 8 cores beside two to four layouts (Verification figures), over
-  the half-hour aim; not measured on two cores or on an idle machine (the previous run, with
-  fewer tests beside two layouts, took 36.5).
+- CI time: 23.3 minutes on 8 cores (Verification figures); not measured on two cores, where
+  it is likely to be well over the half-hour aim (the run uses about 135 CPU minutes).
 - Whole-cache clean of a clean cache: 264 cycles for the 256 sets of a bank, exactly the
   maintenance chapter's limit of sets + 8 cycles (`top_maint_whole`); back-to-back atomics
   run at exactly the floor of one per four cycles, with no margin.
 - Long seeds of the full-system test (`make test-system`, 20,000 transactions a port): seeds
   13 to 16 of both configurations (`top_system_l13` to `top_system_l16` and their `_client`
   twins, 85 s to 184 s each) pass on the tree with the refetch line lock before the snoop
-  filter was merged, seeds 11 and 12 on the previous tree; none was run on this tree.
+  filter was merged, seeds 11 and 12 on the previous tree. On this tree's recount repair,
+  before the quiesce sequencer's deny after the clean and the test-code changes after it,
+  `make test-system` ran all 20 long seeds (plain and coherent variants): 19 pass and
+  `top_system_l14_client` hangs (the livelock of a FIXED read over an uncorrectable word,
+  Known issues); they were not run on the final tree.
   The coherent variant of the full-system test (`top_system_coh_s1` to `_s4` and their
   `_client` twins, L1 models on the coherent ports) injects two-bit data errors into clean
   lines of the L1s' sets too (refetches of held lines and their back-invalidations), and
   leaves out tag parity errors in those sets and a reset of the cache alone (test plan);
   of its long seeds (`top_system_coh_l11` to `_l14`, 5,000 a port) `_l12_client` and
   `_l13_client` passed (127 s and 118 s) on an earlier tree of this release, before the
-  errors in the L1s' sets; none was run on this tree.
+  errors in the L1s' sets, and all eight are among the 20 above.
 
 Weaknesses found and left:
 
