@@ -462,8 +462,8 @@ its RTL is unchanged by this release's repairs, only the constraints are new), t
 `clk_hint` and constrained, setup +257.8 / +589.0 ps, hold -2.8 / -11.0 ps before hold
 repair; its layout needs about 18 GB, more than the machine leaves beside the other runs) and
 the rest of the bank's own logic, which belongs to no part (Targets). The port's detailed
-routing was killed twice by the machine's memory limit (11.3 GB peak beside three other runs, at 20% and
-40% of its first pass); after global routing its setup slack was +13.0 ps with estimated
+routing was killed twice by the machine's memory limit (11.3 GB peak beside three other
+runs, at 20% and 40% of its first pass); after global routing its setup slack was +13.0 ps with estimated
 parasitics, so its ARREADY path (`s_arlen` to `s_arready`, +29.2 ps after synthesis, through
 the ACE decode and the tracking read acceptance) is likely to fail after routing. The tag
 pipeline was synthesized only: it fails setup (-1,040.6 ps at the slow corner, -88.4 ps at
