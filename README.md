@@ -458,24 +458,24 @@ registers); the rows not laid out give the previous release's synthesis:
 
 Not laid out on this tree: the MSHR file (33,372 cells in the previous release's synthesis;
 its RTL is unchanged by this release's repairs, only the constraints are new), the prefetcher
-(66,589 cells; its synthesis on these constraints: every hint-table flop clocked by
-`clk_hint` and constrained, setup +257.8 / +589.0 ps, hold -2.8 / -11.0 ps before hold
-repair; its layout needs about 18 GB, more than the machine leaves beside the other runs) and
-the rest of the bank's own logic, which belongs to no part (Targets). The port's detailed
-routing was killed twice by the machine's memory limit (11.3 GB peak beside three other
-runs, at 20% and 40% of its first pass); after global routing its setup slack was +13.0 ps with estimated
-parasitics, so its ARREADY path (`s_arlen` to `s_arready`, +29.2 ps after synthesis, through
-the ACE decode and the tracking read acceptance) is likely to fail after routing. The tag
-pipeline was synthesized only: it fails setup (-1,040.6 ps at the slow corner, -88.4 ps at
-the fast one; worst from the live configuration input `regs[1078]` through the T4 decisions
-to the outputs `mx_dis_en`, `d1_op` and `dirty_inc`, 36 cells), so its layout cannot pass;
-one term of its T4 logic changed after that run (the directory parity report of a lookup that
-snoops). A second attempt at its timing, moving the D1 register into the tag pipeline and
-giving T4 registered copies of the way state, the step pass kind and the MSHR valid vector
-(no cycle changed, every test's figures identical), made it worse (-910.8 ps after synthesis,
-675 failing endpoints against 713) and was not taken (Targets). OpenROAD repairs hold before
-routing only (15 ps margin); the fast-corner hold margins of the routed runs above are 1.2 to
-19.3 ps (the data stages 1.2 ps).
+(66,589 cells; its synthesis on these constraints: every hint-table flop clocked by `clk_hint`
+and constrained, setup +257.8 / +589.0 ps, hold -2.8 / -11.0 ps before hold repair; its layout
+needs about 18 GB, more than the machine leaves beside the other runs) and the rest of the
+bank's own logic, which belongs to no part (Targets). The port's detailed routing was killed
+twice by the machine's memory limit (11.3 GB peak beside three other runs, at 20% and 40% of
+its first pass); after global routing its setup slack was +13.0 ps with estimated parasitics,
+so its ARREADY path (`s_arlen` to `s_arready`, +29.2 ps after synthesis, through the ACE
+decode and the tracking read acceptance) is likely to fail after routing. The tag pipeline was
+synthesized only: it fails setup (-1,040.6 ps at the slow corner, -88.4 ps at the fast one;
+worst from the live configuration input `regs[1078]` through the T4 decisions to the outputs
+`mx_dis_en`, `d1_op` and `dirty_inc`, 36 cells), so its layout cannot pass; one term of its T4
+logic changed after that run (the directory parity report of a lookup that snoops). A second
+attempt at its timing, moving the D1 register into the tag pipeline and giving T4 registered
+copies of the way state, the step pass kind and the MSHR valid vector (no cycle changed, every
+test's figures identical), made it worse (-910.8 ps after synthesis, 675 failing endpoints
+against 713) and was not taken (Targets). OpenROAD repairs hold before routing only (15 ps
+margin); the fast-corner hold margins of the routed runs above are 1.2 to 19.3 ps (the data
+stages 1.2 ps).
 
 Verification figures (`.ci/run` on a clean clone with an empty HOME, on this machine's 8
 cores):
