@@ -51,24 +51,40 @@ class gib_test_recount_release extends gib_test_recount_base;
     join_none
   endtask
 
+  // A clean-first quiesce of the idle cache: when QACCEPTn falls every line of qw has been
+  // written to memory base + k times with its data and never read, and no ordinary line was
+  // written again; then the stopped state and the exit
+  task quiesce_written(longint qw[$], int unsigned base[$], int unsigned k, string what);
+    int unsigned lo_w1    [$];
+    bit          accepted;
+    longint      fig;
+    wr_counts(lo, lo_w1);
+    quiesce_accept(200000, {what, ": clean-first quiesce"}, accepted, fig);
+    check_writes(qw, base, k, {what, ": window lines when QACCEPTn fell"});
+    check_writes(lo, lo_w1, 0, {what, ": ordinary lines when QACCEPTn fell"});
+    check_mem_model(qw, {what, ": window lines when QACCEPTn fell"});
+    check(reads_of(qw) == 0, $sformatf("%s: %0d memory reads of window lines", what, reads_of(qw)));
+    if (accepted) begin
+      pw.check_stopped(40, {what, ": stopped"});
+      exit_quiesce({what, ": exit"});
+    end
+  endtask
+
   task case_release();
-    longint             lw       [$];
-    int unsigned        lw_w0    [$];
-    int unsigned        lw_exp   [$];
-    int unsigned        lo_w1    [$];
-    bit                 pre      [$];
-    bit                 cleaned  [$];
-    longint             lcl      [$];
-    int unsigned        n_pre    [int unsigned];
-    int unsigned        n_late   [int unsigned];
-    int unsigned        rem      [int unsigned];
-    int unsigned        cln      [int unsigned];
+    longint             lw     [$];
+    int unsigned        lw_w0  [$];
+    int unsigned        lw_exp [$];
+    bit                 pre    [$];
+    bit                 cleaned[$];
+    longint             lcl    [$];
+    int unsigned        n_pre  [int unsigned];
+    int unsigned        n_late [int unsigned];
+    int unsigned        rem    [int unsigned];
+    int unsigned        cln    [int unsigned];
     int unsigned        b;
     logic        [ 3:0] exp;
     logic        [31:0] st;
     bit                 ok;
-    bit                 accepted;
-    longint             fig;
     car_on(0, WBASE_A, way_log2, "window A");
     for (int unsigned bb = 0; bb < nb; bb++)
       for (int unsigned s = 0; s < ns; s++) lw.push_back(win_line(WBASE_A, bb, s));
@@ -163,17 +179,7 @@ class gib_test_recount_release extends gib_test_recount_base;
     env.cycles(100);
     lw_exp.delete();
     foreach (lw[i]) lw_exp.push_back(mem_writes(lw[i]) + (cleaned[i] ? 0 : 1));
-    wr_counts(lo, lo_w1);
-    quiesce_accept(200000, "release case: clean-first quiesce", accepted, fig);
-    check_writes(lw, lw_exp, 0, "release case: window lines when QACCEPTn fell");
-    check_writes(lo, lo_w1, 0, "release case: ordinary lines when QACCEPTn fell");
-    check_mem_model(lw, "release case: window lines when QACCEPTn fell");
-    check(reads_of(lw) == 0, $sformatf(
-          "release case: %0d memory reads of window lines", reads_of(lw)));
-    if (accepted) begin
-      pw.check_stopped(40, "release case: stopped");
-      exit_quiesce("release case: exit");
-    end
+    quiesce_written(lw, lw_exp, 0, "release case");
     // nothing is left to write
     maint_cmd(OP_CLEAN, KIND_ALL, "whole-cache clean after the quiesce", st);
     check_clean_status(st, 1'b0, "whole-cache clean after the quiesce");
@@ -181,17 +187,14 @@ class gib_test_recount_release extends gib_test_recount_base;
   endtask
 
   task case_activate();
-    longint             lwn      [$];
-    int unsigned        lwn_w0   [$];
-    int unsigned        lwn_w1   [$];
-    int unsigned        lo_w1    [$];
-    int unsigned        idx      [$];
-    bit                 post_wr  [$];
+    longint             lwn     [$];
+    int unsigned        lwn_w0  [$];
+    int unsigned        lwn_w1  [$];
+    int unsigned        idx     [$];
+    bit                 post_wr [$];
     logic        [ 3:0] has_win;
     logic        [31:0] st;
     bit                 ok;
-    bit                 accepted;
-    longint             fig;
     int unsigned        bad;
     write_spread(lo, "ordinary lines written again", SPREAD_WAIT);
     wr_counts(lo, lo_base);
@@ -246,17 +249,7 @@ class gib_test_recount_release extends gib_test_recount_base;
     car_release_keep(0, 1'b0, "release of window B after the sweep");
     env.cycles(100);
     wr_counts(lwn, lwn_w1);
-    wr_counts(lo, lo_w1);
-    quiesce_accept(200000, "activate case: clean-first quiesce", accepted, fig);
-    check_writes(lwn, lwn_w1, 1, "activate case: window lines when QACCEPTn fell");
-    check_writes(lo, lo_w1, 0, "activate case: ordinary lines when QACCEPTn fell");
-    check_mem_model(lwn, "activate case: window lines when QACCEPTn fell");
-    check(reads_of(lwn) == 0, $sformatf(
-          "activate case: %0d memory reads of window lines", reads_of(lwn)));
-    if (accepted) begin
-      pw.check_stopped(40, "activate case: stopped");
-      exit_quiesce("activate case: exit");
-    end
+    quiesce_written(lwn, lwn_w1, 1, "activate case");
   endtask
 
   virtual task run();
