@@ -496,7 +496,10 @@ cores):
   classes that derive from the changed bases were rerun with `make test TESTS=...` on the
   change before its merge (227 pass, the 5 known failing among them fail on the same
   checks), and 5 on the merged tree (3 pass, `top_refetch_fixed_ue` and its `_client` twin
-  known failing on the same checks), and `make lint` passes; the rest was not rerun.
+  known failing on the same checks); after that the release-and-enable recount test's two
+  cases share their closing quiesce in one task (`top_recount_release` and its `_client`
+  twin and `top_recount_parity_client` rerun: 3 pass), and `make lint` passes; the rest was
+  not rerun.
 - Verilator counts statements in procedural blocks and `?:` arms only, not continuous
   assignments; toggle coverage is not measured.
 - CI time of that run: 1,123 s for the first target and 275 s for `make mutants`, 23.3
