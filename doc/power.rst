@@ -307,7 +307,9 @@ the holds (back to RUN).
 Exit from long-idle retention starts on any of: a port busy (an AR or AW waiting, held);
 a maintenance command waiting or running; ``ret_enable`` or ``cg_enable`` cleared; a
 combinational wake cause (an error elsewhere; asserted against by the checker); a
-quiescence request that needs the clean (``q_clean_first`` set and some bank not clean).
+quiescence request that QHOLD must decide: one that needs the clean (``q_clean_first`` set
+and some bank not clean) or one that is to be denied (``q_clean_first`` set and some
+cache-as-RAM window active).
 
 Wake
 ~~~~
@@ -517,8 +519,11 @@ In Q_REQUEST the state machine raises ``stop_req`` to the sequencer, which runs:
 
 If the sequencer is in long-idle retention (RET) when ``stop_req`` rises, the cache is
 already drained, gated and retained: it goes straight to STOP, unless ``q_clean_first`` is
-set and some bank is not clean, in which case it wakes first (WAKE, RUN, then QHOLD). In
-RHOLD it goes to QHOLD; in WAKE it finishes the wake time first.
+set and some bank is not clean or some cache-as-RAM window is active, in which case it
+wakes first (WAKE, RUN, then QHOLD), and QHOLD cleans or denies as above. The other deny
+cause, a waiting AR or AW under ``q_deny_pending``, already makes the cache leave
+retention (a port busy). In RHOLD it goes to QHOLD; in WAKE it finishes the wake time
+first.
 
 **No dirty line is lost.** Across Q_STOPPED every bank's RAMs are powered and in
 retention, whatever the policy: with ``q_clean_first`` clear the dirty lines stay in the

@@ -7,7 +7,9 @@
 //   bank is still dirty after the clean; else wait until drained) -> QCLEAN / QCLEND
 //   (four-phase q_clean_req / q_clean_done, when q_clean_first and a bank is dirty; at most
 //   once a quiesce) -> QGATE (force_off) -> QRET (every gate closed: retain) -> STOP
-//   (stop_done). exit_req in STOP -> WAKE -> RUN. Outputs are registers of the next state.
+//   (stop_done). From RET a stop_req goes to STOP, or wakes first (WAKE -> RUN -> QHOLD)
+//   when q_clean_first is set and a bank is dirty or a window is active (QHOLD then cleans or
+//   denies). exit_req in STOP -> WAKE -> RUN. Outputs are registers of the next state.
 // Latency: stop_req in k -> holds high from k + 1; drained and clean in k + 1 -> stop_done
 //   in k + 4. exit_req in k -> retain low in k + 1 -> holds and force_off low in
 //   k + ret_wake_cycles + 2.
@@ -74,6 +76,7 @@ module gib_pwr_seq #(
   logic                  ret_idle;  // cache idle for retention this cycle
   logic                  need_clean;
   logic                  ret_exit;
+  logic                  ret_qhold;  // a stop request in RET that QHOLD must decide
   logic                  hold_q;
   logic                  force_q;
   logic                  retain_q;
@@ -83,7 +86,11 @@ module gib_pwr_seq #(
 
   assign ret_idle   = ret_enable && cg_enable && all_gated && quiet && q_run && !stop_req;
   assign need_clean = q_clean_first && !all_clean;
-  assign ret_exit   = !quiet || !ret_enable || !cg_enable || (stop_req && need_clean);
+  // From RET a stop request goes straight to STOP unless QHOLD would clean first or deny it
+  // (a window active under clean first): then the cache wakes (WAKE, RUN) and QHOLD decides.
+  // A waiting AR or AW, the other deny cause, already makes the cache not quiet.
+  assign ret_qhold  = need_clean || (q_clean_first && lock_active);
+  assign ret_exit   = !quiet || !ret_enable || !cg_enable || (stop_req && ret_qhold);
 
   // Next state
   always_comb begin
