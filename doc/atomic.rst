@@ -843,7 +843,8 @@ at T4, ``gib_bank_post`` at D1 and D2, ``gib_data_array`` staging, ``gib_tag_sel
 2. **T3** (``gib_tag_hazard``), for ``OP_ATOMIC``, in this order:
 
    a. ``lk_hit``: replay (``WAIT_LOCK`` on ``lk_hit_id``), whether or not ``sset`` or the
-      refetch lock is also met; else ``sset`` or the refetch lock: replay (``WAIT_NONE``);
+      refetch lock is also met; else the refetch lock: replay (``WAIT_REFETCH``); else
+      ``sset``: replay (``WAIT_NONE``);
    b. not ``chk_legal``: ``ACT_RESP`` with SLVERR (needs ``hw`` room, and ``hr`` room if it
       returns data), as today;
    c. ``fa_failed``: ``ACT_RESP`` with SLVERR, same room;

@@ -223,9 +223,14 @@ T1: input selection and admission
 ---------------------------------
 
 Each cycle T1 takes at most one operation, in the priority order of :doc:`ordering`
-(Pipeline input priority): a fill from the MSHR file's fill queue, a ready replay entry,
-the scrub queue (a rewrite, or a refetch), a new demand request, a prefetch. Nothing
-is taken while the tag sweep runs (``init_busy``) or in a tag write bubble.
+(Pipeline input priority): a fill from the MSHR file's fill queue, a snoop entry's update
+pass, a ready replay entry, the scrub queue (a rewrite, or a refetch), a maintenance step
+pass, a new demand request, a prefetch. Nothing is taken while the tag sweep runs
+(``init_busy``) or in a tag write bubble. The replays outrank the scrub queue, yet a
+refetch always enters: no replay that waits on a refetch is ready meanwhile (a request
+that meets a refetch's set or line lock waits, ``WAIT_REFETCH``, Replay queue), and every
+other ready replay leaves T1 after one pass, either for good or waiting again on an event
+of its own, so the stream of ready replays runs dry while the refetch waits.
 
 **Admission.** A new request or a prefetch enters only while the replay queue has more
 free entries than the operations in flight that may still need one (:doc:`ordering`,
@@ -289,9 +294,11 @@ pending MSHR):
    * - an older pass to the same set in T4, D1 or D2 writes tags or data (``sset``), or
        the set is locked (a refetch in the set waits in the scrub queue or is in T2 or
        T4), or the line is locked (a refetch of the line waits in the replay queue)
-     - replay, ready at once (``WAIT_NONE``): this pass read stale tags, or must not
-       use the line before the refetch has invalidated it; if the line is also locked by an
-       atomic, the replay waits for that lock instead (``WAIT_LOCK``, next row).
+     - replay: a stale tag read alone retries at once (``WAIT_NONE``); a set or line lock
+       of a refetch, with or without a stale tag read, waits until a refetch or a locking
+       entry passes T4 (``WAIT_REFETCH``), since the pass must not use the line before the
+       refetch has invalidated it; if the line is also locked by an atomic, the replay
+       waits for that lock instead (``WAIT_LOCK``, next row).
    * - the line is locked by an atomic (a lock entry, or a fetched line waiting for its
        atomic)
      - replay until that lock is released (``WAIT_LOCK`` on the lock's identifier,
@@ -424,8 +431,11 @@ with its wait condition:
    * - Condition
      - The entry becomes ready when
    * - ``WAIT_NONE``
-     - at once (same-set hazard, set or line lock of a refetch; no free lock entry for an
-       atomic, a guard never taken: retry).
+     - at once (same-set hazard: a stale tag read; no free lock entry for an atomic, a
+       guard never taken: retry).
+   * - ``WAIT_REFETCH``
+     - after the entry's T3, a refetch passes T4 or T4 frees an entry that locks its line
+       (the only places where a refetch's set or line lock ends or moves; see below).
    * - ``WAIT_LOCK``
      - line lock ``wait_idx`` of the atomics unit (a lock entry, or a line fetched for an
        atomic) is released, in this or the previous cycle, or is not held.
@@ -448,7 +458,12 @@ with its wait condition:
 The previous cycle's release pulses are kept, since a T3 check may have seen an MSHR,
 victim entry or lock valid one cycle before the T4 write. Each entry holds its own wait
 index and compares it with the release vectors (MSHR, victim entry, lock identifier): no
-entry is searched for. ``WAIT_MSHR_ANY`` and ``WAIT_FILL`` also
+entry is searched for. ``WAIT_REFETCH`` has no index: a refetch's set lock (its scrub
+queue entry, then the refetch in T2 to T4) ends at the refetch's T4, and a line lock when
+T4 frees the locking entry, so every entry waiting on this kind becomes ready at each such
+event and checks its locks again at T3. A new entry is woken only by an event of the cycle
+before its write (its T3 saw the lock then); the event of the write cycle is its own pass,
+which ends no lock it met, so a turned-away entry never wakes itself. ``WAIT_MSHR_ANY`` and ``WAIT_FILL`` also
 clear when a fill enters T1: its MSHR is released at its T4, three cycles later, and a
 request woken then re-enters T1 at the earliest in the next cycle, so it reaches T4 just
 after the release instead of about five cycles later (the MSHR's idle time between release
@@ -1118,7 +1133,7 @@ Limitations
 
 - A refetch waiting in the replay queue locks its line, not its set: a lookup of another
   line of the set may evict the line of a stale refetch (not yet invalidated) as a victim.
-  A lookup of the locked line retries at once (``WAIT_NONE``) while the refetch waits.
+  A lookup of the locked line waits (``WAIT_REFETCH``) while the refetch waits.
 - A refetch invalidation of a write's line and a dirty victim eviction in one pass
   decrement the dirty-line count once: the count may stay one high (``pwr.clean`` low),
   never low.

@@ -237,7 +237,29 @@ replays before new requests keep per-line order and bound the replay queue; step
 locked operations and release their locks; prefetches last never delay a demand.
 
 **Enforced by** ``gib_bank``. Fills arrive at most once per two cycles per bank at the
-main configuration's master bandwidth, so lower priorities are not starved.
+main configuration's master bandwidth, so lower priorities are not starved. A snoop
+entry's update pass comes right after the fills, and a maintenance step pass after the
+scrub queue (:doc:`bank`, T1: input selection and admission).
+
+**Why no source a replay waits on is starved.** A replay waits on a fill (an MSHR or a
+reserved way released: fills come first), a victim entry's write response or a free
+victim entry (the memory interface, outside T1), a response buffer (drained by the
+ports), an atomic's line lock (released by the atomics unit in its own stages), a
+partition's bandwidth (a timer), a snoop entry (its update pass comes before the
+replays), an older entry of its line (a replay itself) or a refetch (the scrub queue,
+below the replays, or a refetch's entry in the replay queue). The only replays that are
+ready at once are those of a stale tag read, whose older pass leaves D2 within three
+cycles, and the guards and cache-as-RAM zero-fill passes that succeed on their next pass;
+a request that meets a refetch's set or line lock is not one of them: it waits until a
+refetch passes T4 or T4 frees a locking entry (``WAIT_REFETCH``), the only places where
+such a lock ends. While a refetch waits in the scrub queue, or its locking entry waits
+behind older entries, the ready replays therefore run dry within a bounded number of
+passes and the refetch enters. Refetches never wait on each other in a cycle: a refetch
+that meets another refetch's lock (a younger one in the scrub queue, one in T2 or T4, or an
+older locking entry of its line) waits like any request (``WAIT_REFETCH``), and what it
+waits for is a scrub queue entry (which waits for T1 only), a pass at T4, or an older
+locking entry, which is stopped only by older locking entries of its line, by the scrub
+queue or by a refetch in T2 or T4.
 
 Merging into an MSHR
 --------------------

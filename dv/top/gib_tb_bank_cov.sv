@@ -89,7 +89,7 @@ module gib_tb_bank_cov #(
       bins scrub = {ACT_SCRUB};
     }
     cp_replay: coverpoint replay {
-      bins set_or_lock = {WAIT_NONE};
+      bins set_or_lock = {WAIT_NONE, WAIT_REFETCH};  // stale tag read, refetch lock
       bins mshr_line = {WAIT_MSHR};
       bins mshr_full = {WAIT_MSHR_ANY};
       bins victim_line = {WAIT_VB};

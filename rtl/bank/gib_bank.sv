@@ -217,6 +217,7 @@ module gib_bank #(
   logic                                                       rql_excl_valid;
   logic       [                RQ_IDX_W-1:0]                  rql_excl_idx;
   logic                                                       rql_hit;
+  logic                                                       rf_t4;
   logic                                                       rqf_valid;
   logic       [                RQ_IDX_W-1:0]                  rqf_idx;
   logic       [             LINE_ADDR_W-1:0]                  rqc_line;
@@ -528,6 +529,7 @@ module gib_bank #(
       .snp_wake      (snp_wake),
       .snp_held      (snp_held),
       .snp_avail     (snp_avail),
+      .rf_t4         (rf_t4),
       .new_entry     (rq_new_idx),
       .free_count    (rq_free_count),
       .empty         (rq_empty)
@@ -661,6 +663,7 @@ module gib_bank #(
       .rql_excl_valid   (rql_excl_valid),
       .rql_excl_idx     (rql_excl_idx),
       .rql_hit          (rql_hit),
+      .rf_t4            (rf_t4),
       .at_t1_hold       (at_t1_hold),
       .at_dw_valid      (at_dw_valid),
       .at_dw_line       (at_dw_line),

@@ -185,7 +185,7 @@ module gib_bank_maint #(
       WAIT_VB: ln_ready = !vb_valid[ln_idx_q[VB_IDX_W-1:0]];
       WAIT_VB_ANY: ln_ready = vb_avail;
       WAIT_NONE, WAIT_MSHR_ANY, WAIT_ENTRY, WAIT_RSP, WAIT_FILL, WAIT_LOCK, WAIT_BW, WAIT_SNP,
-          WAIT_SNP_ANY:
+          WAIT_SNP_ANY, WAIT_REFETCH:
       ln_ready = 1'b1;
       default: ln_ready = 1'b1;
     endcase

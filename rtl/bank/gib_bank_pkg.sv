@@ -68,7 +68,7 @@ package gib_bank_pkg;
 
   // Replay wait condition: the entry re-enters once it clears
   typedef enum logic [3:0] {
-    WAIT_NONE     = 4'd0,   // retry at once (same-set hazard, set lock of a refetch)
+    WAIT_NONE     = 4'd0,   // retry at once (same-set hazard: a stale tag read)
     WAIT_MSHR     = 4'd1,   // until MSHR wait_idx is released
     WAIT_MSHR_ANY = 4'd2,   // until an MSHR (and a data slot) is free
     WAIT_VB       = 4'd3,   // until victim entry wait_idx is freed (its write response)
@@ -79,7 +79,8 @@ package gib_bank_pkg;
     WAIT_LOCK     = 4'd8,   // until line lock wait_idx (LOCK_ID_W bits) is released
     WAIT_BW       = 4'd9,   // until partition wait_idx may allocate (bandwidth cap, reserve)
     WAIT_SNP      = 4'd10,  // until snoop entry wait_idx is freed (or times out)
-    WAIT_SNP_ANY  = 4'd11   // until a snoop entry is free
+    WAIT_SNP_ANY  = 4'd11,  // until a snoop entry is free
+    WAIT_REFETCH  = 4'd12   // until a refetch, or an entry locking its line, passes T4
   } wait_e;
 
   // Bandwidth regulation: partitions that may not allocate an MSHR now, per kind of miss

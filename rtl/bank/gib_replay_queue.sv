@@ -6,15 +6,15 @@
 //   ahead. Per-line order: a request to a line that has a tail entry here joins behind it
 //   (WAIT_ENTRY on that entry), so requests to one line leave in arrival order; a refetch's entry
 //   locks its line instead (lk_hit, looked up at T3) until it is freed. A waiting entry becomes
-//   ready when its condition clears (MSHR or victim entry released, now or one cycle before, or
-//   already invalid; any MSHR or victim entry free; any MSHR released; response room; predecessor
-//   freed; line lock released, now or one cycle before, or not held; bw_open; WAIT_LOCK: an
-//   atomic's line lock). A fill entering T1 (mshr_soon) releases its MSHR at its T4, three cycles
-//   later: it wakes the requests waiting for any MSHR at once, so that they reach T4 just after the
-//   release; a failed fill marks the tracking reads waiting for it (they re-enter with its
-//   response, out_fresp). Ready entries re-enter T1 oldest first (age matrix: the order in which
-//   entries were written as new entries; an atomic at the head is offered only while T1 admits one,
-//   atomic_ok); an issued entry stays allocated until T4 frees or re-waits it, and keeps its age.
+//   ready when its condition clears (MSHR, victim entry, atomic's line lock or snoop entry
+//   released, now or one cycle before, or not held; any MSHR or victim entry free; any MSHR
+//   released; response room; predecessor freed; bw_open; WAIT_REFETCH: a refetch at T4 or a
+//   locking entry freed, after the entry's T3). A fill entering T1 (mshr_soon) releases its MSHR
+//   at its T4, three cycles later: it wakes the requests waiting for any MSHR at once, so that
+//   they reach T4 just after the release; a failed fill marks the tracking reads waiting for it
+//   (they re-enter with its response, out_fresp). Ready entries re-enter T1 oldest first (age
+//   matrix: the order of first writes; an atomic at the head is offered only while T1 admits
+//   one, atomic_ok); an issued entry stays allocated until T4 frees or re-waits it.
 // Latency: an entry written at T4 is ready at the earliest in the next cycle. Handshakes:
 //   out_valid/out_ready (T1 took the entry); T1 admits a new request only while free_count
 //   covers every request in flight without an entry.
@@ -83,6 +83,8 @@ module gib_replay_queue #(
     input  logic                [        gib_pkg::MAX_SNP-1:0] snp_wake,
     input  logic                [        gib_pkg::MAX_SNP-1:0] snp_held,
     input  logic                                               snp_avail,
+    // A refetch is at T4 (its set lock ends there, or moves to its entry as a line lock)
+    input  logic                                               rf_t4,
     // Entry a write without an entry takes (the trigger index of a snoop)
     output logic                [  gib_bank_pkg::RQ_IDX_W-1:0] new_entry,
     // Status
@@ -125,6 +127,8 @@ module gib_replay_queue #(
   logic [Depth-1:0] ent_fail;  // a waiting tracking read's fill fails in this cycle
   logic wr_fail_now;
   logic wr_fail_prev;
+  logic rf_ev;  // a refetch lock ends or moves in this cycle (WAIT_REFETCH wakes)
+  logic rf_ev_q;
 
   logic [Depth-1:0][gib_pkg::LINE_ADDR_W-1:0] entry_line;
   logic [gib_pkg::MAX_MSHRS-1:0] mshr_release_q;
@@ -173,8 +177,24 @@ module gib_replay_queue #(
     if (mshr_fail) mshr_fail_resp_q <= mshr_fail_resp;
   end
 
+  // Refetch locks end only at T4: a refetch's set lock (scrub queue, then T2 to T4) at the
+  // refetch's T4, an entry's line lock when T4 frees the entry. A request turned away by such a
+  // lock at T3 waits for the next of these events (WAIT_REFETCH) instead of re-entering T1 at
+  // once. Its entry is written at its own T4, one cycle after the T3 check: an event of the
+  // cycle before (kept in rf_ev_q) may have ended the lock it saw; an event of the write cycle
+  // is the writer's own pass, which ends no lock it saw, so it never wakes the writer.
+  always_comb begin
+    rf_ev = rf_t4 || (free_valid && lock_q[free_e]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) rf_ev_q <= 1'b0;
+    else rf_ev_q <= rf_ev;
+  end
+
   // A wait condition that has cleared (evaluated for stored entries and for a new write)
-  function automatic logic cleared(wait_e w, logic [WAIT_IDX_W-1:0] i, logic [Depth-1:0] freed);
+  function automatic logic cleared(wait_e w, logic [WAIT_IDX_W-1:0] i, logic [Depth-1:0] freed,
+                                   logic rf_woke);
     logic r;
     case (w)
       WAIT_NONE: r = 1'b1;
@@ -201,6 +221,7 @@ module gib_replay_queue #(
       r = snp_wake[i[gib_pkg::SNP_IDX_W-1:0]] || snp_wake_q[i[gib_pkg::SNP_IDX_W-1:0]] ||
           !snp_held[i[gib_pkg::SNP_IDX_W-1:0]];
       WAIT_SNP_ANY: r = snp_avail || (snp_wake != '0);
+      WAIT_REFETCH: r = rf_woke;
       default: r = 1'b1;
     endcase
     return r;
@@ -339,7 +360,7 @@ module gib_replay_queue #(
       end
     end else begin
       for (int unsigned e = 0; e < Depth; e++) begin
-        if (st_q[e] == ST_WAIT && cleared(wait_q[e], widx_q[e], entry_freed)) begin
+        if (st_q[e] == ST_WAIT && cleared(wait_q[e], widx_q[e], entry_freed, rf_ev)) begin
           st_q[e] <= ST_READY;
         end
         if (out_valid && out_ready && issue_oh[e]) st_q[e] <= ST_INFLIGHT;
@@ -350,7 +371,7 @@ module gib_replay_queue #(
         end
       end
       if (wr_valid) begin
-        st_q[new_idx] <= cleared(wr_wait, wr_wait_idx, entry_freed) ? ST_READY : ST_WAIT;
+        st_q[new_idx] <= cleared(wr_wait, wr_wait_idx, entry_freed, rf_ev_q) ? ST_READY : ST_WAIT;
         // A refetch that replays is older than the requests of its line waiting here (its set
         // lock turned them away): it locks the line instead of joining behind them, and it is
         // not their tail (a later request of the line joins behind the newest of them)

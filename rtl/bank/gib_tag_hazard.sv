@@ -455,10 +455,14 @@ module gib_tag_hazard #(
         // A prefetch never replays: any hazard drops it. A line locked by the atomics unit
         // waits for that lock's release (at most the atomic's six cycles from T3 to A3, or
         // until a fetched line's atomic has executed), also behind a stale tag read or a
-        // refetch's set lock, which the re-entry checks again; so the replay does not spin
-        // through T1 meanwhile. Otherwise a stale tag read or a set lock retries at once.
+        // refetch's lock, which the re-entry checks again. A refetch's set or line lock waits
+        // until a refetch or a locking entry passes T4 (every such lock ends at such a pass):
+        // a replay ready at once would keep the scrub queue, below the replays at T1, or the
+        // younger locking entry, behind the older replays, out for ever. Only a stale tag read
+        // (the older pass leaves D2 within three cycles) retries at once.
         if (is_pf) d.act = ACT_DROP;
         else if (at_lk_hit) d = op_replay(d, WAIT_LOCK, at_lk_id);
+        else if (lock_hit) d = op_replay(d, WAIT_REFETCH, '0);
         else d = op_replay(d, WAIT_NONE, '0);
       end else if (is_exw && (!mx_armed || (|inv_ways)) && s3_op.src != SRC_REFETCH) begin
         // Not armed: answered OKAY, nothing written, monitor unchanged. A refetch was armed

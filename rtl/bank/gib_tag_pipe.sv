@@ -156,6 +156,8 @@ module gib_tag_pipe #(
     output logic rql_excl_valid,
     output logic [gib_bank_pkg::RQ_IDX_W-1:0] rql_excl_idx,
     input logic rql_hit,
+    // A refetch is at T4: the requests its set lock turned away may try again (replay queue)
+    output logic rf_t4,
     // Atomics and exclusives unit: T1 hold, T3 queries and lock set, T4 victim exclusion,
     // lock cancel, atomic fetch and monitor update
     input logic at_t1_hold,
@@ -901,6 +903,7 @@ module gib_tag_pipe #(
   // is freed
   assign lock_set = s3_q.set;
   assign lock3 = sc_lock_hit || rql_hit || rf_set3;
+  assign rf_t4 = s4_q.valid && s4_q.src == SRC_REFETCH;
 
   // The admission decision and the T4 outcome are observed by the bound checker and coverage
   logic unused;
