@@ -1275,6 +1275,24 @@ eviction pressure (``top_snoop_backinv``) are the L1 model's tests
      - fails in both (known failing): the FIXED read of 8 beats is never answered (no
        memory read); in the main configuration the eight single-beat reads from six ports
        neither; 2 and 4 beats pass
+   * - ``top_refetch_poison_ue``
+     - ``dv/tests/mk/dvtop_refetch.mk``. Each case after a reset, ``SNP_CTRL`` = 1: L1 0
+       stores into word 2 of a line (ReadUnique, UniqueDirty); a DMA ReadOnce of word 6 snoops
+       it (one ReadClean), the L1 passes its line with ``CDPOISON`` on word 2 and keeps no
+       copy; a clean by address range of the line alone answers ``DONE``, ``ERROR`` and
+       ``WROTE``, writes it back once with ``WUSER`` poison on word 2 only and logs the
+       victim uncorrectable word; the memory model's poison flag is then cleared, its data
+       kept (errors chapter, Poison encoding: the line stays valid and clean with its poisoned
+       word). Then FIXED reads (``ARSIZE`` 3, byte 16) of 8, 2 and 4 beats of that line from
+       the DMA port, or (a second line, bank 0) eight single-beat reads of word 2 from the
+       ports in turn, presented in one cycle: every read answered within 5,000 cycles, every
+       beat OKAY with memory's bytes, one memory read of the line after its clean, the
+       uncorrectable log with its bank, word 2, syndrome 0x03 and line; at the end the flush,
+       a whole-cache clean and memory against the golden image
+     - premise: the L1 model's ``CDPOISON`` injection; the memory model keeps ``WUSER``
+       poison per word and answers SLVERR on it (its flag cleared by the test)
+     - fails in both (known failing): the FIXED read of 8 beats and the eight single-beat
+       reads are never answered (no memory read); 2 and 4 beats pass
    * - ``top_refetch_excl_armed``
      - ``dv/tests/mk/dvtop_refetch.mk``, main configuration (a port without an L1 is not
        coherent in the smallest, so its exclusives snoop). L1 1 holds a line UniqueDirty

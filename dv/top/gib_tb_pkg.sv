@@ -151,6 +151,7 @@ package gib_tb_pkg;
   `include "dv/top/tests/gib_test_wbpwr_new.sv"
   `include "dv/top/tests/gib_test_parity_new.sv"
   `include "dv/top/tests/gib_test_refetch_new.sv"
+  `include "dv/top/tests/gib_test_refetch_poison_ue.sv"
   `include "dv/top/tests/gib_test_vbheld_new.sv"
   `include "dv/top/tests/gib_test_system_coh_new.sv"
   `include "dv/top/tests/gib_test_snperr_new.sv"
@@ -591,6 +592,11 @@ package gib_tb_pkg;
         gib_test_wbatch_regs t_wbatch_regs;
         t_wbatch_regs = new(env);
         return t_wbatch_regs;
+      end
+      "refetch_poison_ue": begin
+        gib_test_refetch_poison_ue t_refetch_poison_ue;
+        t_refetch_poison_ue = new(env);
+        return t_refetch_poison_ue;
       end
       default: begin
         gib_test_base t_snoop;

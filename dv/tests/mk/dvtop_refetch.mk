@@ -25,3 +25,7 @@ $(eval $(call dvtop_one,refetch_excl_armed,+test=refetch_excl_armed +seed=1,data
 # FIXED reads of 2, 4 and 8 beats (one line request per beat) and eight back-to-back
 # single-beat reads from every port, each over a clean line with an uncorrectable word.
 $(eval $(call dvtop_pair,refetch_fixed_ue,+test=refetch_fixed_ue))
+
+# FIXED reads of 2, 4 and 8 beats and eight single-beat reads from the ports in turn, each over
+# a clean line whose word 2 the cache holds poisoned (an L1's CDPOISON, then a clean by range).
+$(eval $(call dvtop_pair,refetch_poison_ue,+test=refetch_poison_ue))
