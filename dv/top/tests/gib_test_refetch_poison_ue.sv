@@ -237,7 +237,7 @@ class gib_test_refetch_poison_ue extends gib_test_refetch_fixed_ue;
   // One case from reset: steps 1 to 3 on line x, then its reads (step 4), all presented at
   // once: a FIXED read of nb beats from the DMA port (k = K_FIXED) or nb single-beat reads from
   // the ports in turn (k = K_SINGLE)
-  task case_run(int unsigned k, int unsigned nb, longint x, string what);
+  task poison_case(int unsigned k, int unsigned nb, longint x, string what);
     gib_dv_agents_pkg::gib_axi_txn         ts  [ $];
     gib_dv_agents_pkg::gib_axi_txn         t;
     int unsigned                           b;
@@ -358,14 +358,14 @@ class gib_test_refetch_poison_ue extends gib_test_refetch_fixed_ue;
                     "(%0d and %0d intended)", xbank, XB_BANK
                 )
                 ));
-    case_run(K_FIXED, 8, xa, "FIXED read of 8 beats over the poisoned word");
+    poison_case(K_FIXED, 8, xa, "FIXED read of 8 beats over the poisoned word");
     next_case();
-    case_run(K_FIXED, 2, xa, "FIXED read of 2 beats over the poisoned word");
+    poison_case(K_FIXED, 2, xa, "FIXED read of 2 beats over the poisoned word");
     next_case();
-    case_run(K_FIXED, 4, xa, "FIXED read of 4 beats over the poisoned word");
+    poison_case(K_FIXED, 4, xa, "FIXED read of 4 beats over the poisoned word");
     next_case();
-    case_run(K_SINGLE, SB_READS, xb, $sformatf(
-             "%0d single-beat reads from the ports in turn over the poisoned word", SB_READS));
+    poison_case(K_SINGLE, SB_READS, xb, $sformatf(
+                "%0d single-beat reads from the ports in turn over the poisoned word", SB_READS));
     if (stuck_bank.size() != 0) begin
       next_case();
       case_setup();
