@@ -707,7 +707,8 @@ the dirty-line recount tests ``top_recount_*`` in ``dv/tests/mk/dvtop_recount.mk
 testbench ``tb_gib_l2c``, each in both configurations: ``top_<name>`` in the main one,
 ``top_<name>_client`` in the smallest). Expected values come from the reference model
 and its lockdown model ``gib_ref_lock`` (``dv/model/``), written from the chapter: lock mask,
-windows, zero-fill (a window byte no write touched reads zero), no free locked way (SLVERR,
+windows, zero-fill (a window byte no write touched reads zero, except in a line installed
+from memory before its window was enabled, which keeps memory's bytes), no free locked way (SLVERR,
 data zero, nothing written), no memory read or write of a line of an active window, release
 keeping the lines (their zero bytes become part of the image) or discarding them (memory's
 image adopted), the refusal rules of ``LOCK_WAYS`` and of way shutdown. The memory model
@@ -825,6 +826,24 @@ the chapter), ``LOCK_WAYS`` written during a way shutdown (a limitation of the c
        holds dirty before QACCEPTn falls
      - -
      - passes: ``top_lock_maint_clean``, ``top_lock_maint_clean_client``
+   * - ``top_qret_lock_deny``
+     - Clean-first quiesce requests from long-idle retention (:doc:`power`, Long idle,
+       Quiesce sequence; :doc:`lockdown`, Q-channel and locked dirty lines), at the APB
+       registers, the Q-channel pins and the memory port only. Case 1: way 0 locked, 64
+       lines fetched and locked (installed clean), window 0 over them, retention (idle 100,
+       wake 16): a request from run and one from retention with every bank retained and
+       clean are both denied, ``QACCEPTn`` never low, ``PWR_STATUS`` Q_DENIED with no bank
+       retained while denied, and a window read after each hits with the fetched data.
+       Case 2, after case 1 with the window released (``CAR_CTRL(0)`` = 0): from retention
+       with every bank clean the request is accepted within 64 cycles with no memory write;
+       with one released line written before retention it is accepted with that line in
+       memory, its write response given and every bank clean at ``QACCEPTn`` low, and the
+       line still hits after the exit. Every wait bounded in cycles
+     - every bank retained (``PWR_STATUS.RETAIN``) and clean before each request from
+       retention, the window active (``LOCK_STATUS.CAR_ACTIVE``); the fetched lines read
+       memory once each (checked)
+     - fails in both (known failing): the request from retention with the window active is
+       accepted (``QACCEPTn`` low 5 cycles after ``QREQn``) instead of denied
    * - ``top_recount_parity``
      - A tag parity error (one bit, a clean ordinary line) makes its bank's count suspect
        (logged, ``CLEAN`` low with no dirty line); a whole-cache clean with a window active

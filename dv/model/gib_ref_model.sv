@@ -12,8 +12,9 @@
 //   carry values some write has left. After a reset the model adopts the memory image; around
 //   a maintenance invalidate, which may discard dirty lines, it lets the invalidated lines also
 //   hold memory's value and then adopts memory's image of them (allow_memory, adopt_memory).
-//   Cache-as-RAM (gib_ref_lock): window bytes start as zero, a window access with no free
-//   locked way answers SLVERR and writes nothing, no memory access to an active window.
+//   Cache-as-RAM (gib_ref_lock): window bytes start as zero (memory's, for lines installed
+//   from memory before their window was enabled: keep_memory_lines), a window access with no
+//   free locked way answers SLVERR and writes nothing, no memory access to an active window.
 // Timing: events are queued as the agents sample them and applied by process() once per
 //   cycle, in the order write starts, AR snapshots, R beats, B completions (simultaneous
 //   events are treated as concurrent).
@@ -485,6 +486,21 @@ class gib_ref_model;
     hi = lock.win_hi(n);
     lock.release_discard(n, q);
     foreach (bytes[a]) if (a >= lo && a <= hi) bytes[a].set_exact(mem.peek(a));
+  endfunction
+
+  // Lines lo..hi (line addresses) installed clean from memory while no window covered them
+  // (fetch and lock, lockdown fill) and not written since: each byte keeps memory's present
+  // value, also once a window enabled later covers it (a hit there returns the installed line,
+  // not the zero of a zero-fill). Called before the window is enabled.
+  function void keep_memory_lines(gib_dv_agents_pkg::gib_axi_mem_slave mem, longint lo, longint hi);
+    longint a;
+    for (longint la = lo; la <= hi; la++) begin
+      touched[la] = 1'b1;
+      for (int unsigned k = 0; k < 64; k++) begin
+        a = (la << 6) + k;
+        if (!bytes.exists(a)) bytes[a] = new(mem.peek(a));
+      end
+    end
   endfunction
 
   // Invalidate with INCL_LOCKED of window lines lo..hi (line addresses): their data is

@@ -121,6 +121,7 @@ package gib_tb_pkg;
   `include "dv/top/tests/gib_test_lock_qch.sv"
   `include "dv/top/tests/gib_test_lock_clean_recount.sv"
   `include "dv/top/tests/gib_test_lock_maint_clean.sv"
+  `include "dv/top/tests/gib_test_qret_lock_deny.sv"
   `include "dv/top/tests/gib_test_dirty_base.sv"
   `include "dv/top/tests/gib_test_dirty_win_mid.sv"
   `include "dv/top/tests/gib_test_dirty_qclean_win.sv"
@@ -496,6 +497,11 @@ package gib_tb_pkg;
         gib_test_lock_maint_clean t_lock_maint_clean;
         t_lock_maint_clean = new(env);
         return t_lock_maint_clean;
+      end
+      "qret_lock_deny": begin
+        gib_test_qret_lock_deny t_qret_lock_deny;
+        t_qret_lock_deny = new(env);
+        return t_qret_lock_deny;
       end
       "dirty_win_mid": begin
         gib_test_dirty_win_mid t_dirty_win_mid;

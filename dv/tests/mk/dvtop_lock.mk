@@ -9,5 +9,5 @@ $(eval $(call dvtop_one,lock_survive_client,+test=lock_survive +seed=2 +bursts=3
   dramless_client))
 $(eval $(call dvtop_one,lock_fetch,+test=lock_fetch +seed=1 +bursts=300,datacenter_nvme))
 $(eval $(call dvtop_one,lock_fetch_client,+test=lock_fetch +seed=2,dramless_client))
-$(foreach t,lock_errors lock_qch lock_clean_recount lock_maint_clean,\
+$(foreach t,lock_errors lock_qch lock_clean_recount lock_maint_clean qret_lock_deny,\
   $(eval $(call dvtop_pair,$(t),+test=$(t))))
