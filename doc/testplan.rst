@@ -842,8 +842,9 @@ the chapter), ``LOCK_WAYS`` written during a way shutdown (a limitation of the c
      - every bank retained (``PWR_STATUS.RETAIN``) and clean before each request from
        retention, the window active (``LOCK_STATUS.CAR_ACTIVE``); the fetched lines read
        memory once each (checked)
-     - fails in both (known failing): the request from retention with the window active is
-       accepted (``QACCEPTn`` low 5 cycles after ``QREQn``) instead of denied
+     - passes: ``top_qret_lock_deny``, ``top_qret_lock_deny_client`` (denied 23 cycles after
+       ``QREQn`` from retention, 5 from run; accepted 5 cycles after ``QREQn`` from a clean
+       retained cache, 301 and 109 with the dirty line's clean)
    * - ``top_recount_parity``
      - A tag parity error (one bit, a clean ordinary line) makes its bank's count suspect
        (logged, ``CLEAN`` low with no dirty line); a whole-cache clean with a window active
