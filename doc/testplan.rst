@@ -1275,6 +1275,30 @@ eviction pressure (``top_snoop_backinv``) are the L1 model's tests
      - fails in both (known failing): the FIXED read of 8 beats is never answered (no
        memory read); in the main configuration the eight single-beat reads from six ports
        neither; 2 and 4 beats pass
+   * - ``top_refetch_race``
+     - ``dv/tests/mk/dvtop_refetch.mk``. Requests racing the refetch of a clean line with a
+       two-bit error in word 2 (read whole by the DMA port first), each case on its own
+       lines, bank and set checked against the bank hash: two such lines of one set and bank
+       read at once (single-beat reads of each from every port in turn, distinct IDs, and a
+       FIXED read of 8 beats over each from the DMA port); the line read 8 times while every
+       MSHR of its bank is held by misses to other sets (memory latency 300); a clean by
+       address range of the line started while 8 reads of it wait for the refetch (latency
+       300); an 8-byte write and two line reads from each other port at once. Every request
+       answered within 4,000 cycles of its issue, every beat OKAY with memory's bytes (errors
+       chapter: served from a fresh copy), one memory read of each uncorrectable line, the
+       uncorrectable log and count; the clean DONE with ERROR and WROTE 0 and no memory
+       write; each read of the write case the line old or written, the write read back and,
+       after a clean (WROTE 1), in memory. A case that leaves requests unanswered fails and
+       the cache is reset before the next
+     - premise: the error injector hits exactly one way (the second line of a set: every way
+       but the first line's offered); the misses reach memory and the reads are accepted
+       before the first fill can arrive; no read answered when the clean starts
+     - fails in both (known failing), every failure a case never answered with no memory
+       read of its line. Main configuration (seed 1): two lines, the MSHR case and the clean
+       (BUSY after 4,000 cycles; also after 100,000 with ``+case_limit``) fail, the write
+       case passes. Smallest (seed 2): the MSHR case fails (its misses answered), the others
+       pass. Which cases hang depends on timing: seeds 1 to 10 hang the write case in 6 of
+       10 runs in the main configuration, the two-line case in 9 of 10 in the smallest
    * - ``top_refetch_excl_armed``
      - ``dv/tests/mk/dvtop_refetch.mk``, main configuration (a port without an L1 is not
        coherent in the smallest, so its exclusives snoop). L1 1 holds a line UniqueDirty

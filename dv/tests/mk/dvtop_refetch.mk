@@ -25,3 +25,8 @@ $(eval $(call dvtop_one,refetch_excl_armed,+test=refetch_excl_armed +seed=1,data
 # FIXED reads of 2, 4 and 8 beats (one line request per beat) and eight back-to-back
 # single-beat reads from every port, each over a clean line with an uncorrectable word.
 $(eval $(call dvtop_pair,refetch_fixed_ue,+test=refetch_fixed_ue))
+
+# Requests racing a refetch: two uncorrectable lines of one set read at once from every port
+# (single beats and FIXED reads of 8 beats), the refetch with every MSHR of its bank held by
+# misses, a clean by range while reads wait for the refetch, a partial write beside reads.
+$(eval $(call dvtop_pair,refetch_race,+test=refetch_race))

@@ -10,9 +10,11 @@
 //   only takes a valid, clean way: every way of the line's set is offered the error and
 //   exactly one (the line's, the only valid way of a set the test keeps to that line) must
 //   take it; the uncorrectable log and counter cleared and checked against the injection;
-//   L1 operations and DMA line reads waited for with a bound; a DMA read of an ordinary line
-//   against memory's bytes (and the scoreboard's model); snoop counts per L1 since a
-//   snapshot; every compare printed with its values ("ok:" or "FAILED:").
+//   L1 operations and DMA line reads waited for with a bound; port reads waited for with a
+//   bound, each beat against a line image; banks left with reads unanswered (later cases there
+//   fail as not run); a DMA read of an ordinary line against memory's bytes (and the
+//   scoreboard's model); snoop counts per L1 since a snapshot; every compare printed with its
+//   values ("ok:" or "FAILED:").
 // Latency, handshakes: one operation at a time; ANSWER_LIMIT is the bound of a read that
 //   meets the uncorrectable word (reason at the constant).
 class gib_test_refetch_base extends gib_test_track_base;
@@ -31,6 +33,7 @@ class gib_test_refetch_base extends gib_test_track_base;
   localparam int unsigned WR_OFF = 40;  // bytes [40, 48) written by the DMA port
 
   bit     stuck[int unsigned];  // L1s left with an operation not done
+  bit     stuck_bank[int unsigned];  // banks where a case left reads unanswered
   longint snap_ci[int unsigned];  // CleanInvalid snoops per L1 at the last snapshot
   longint snap_rc[int unsigned];  // ReadClean snoops per L1 at the last snapshot
   longint coh_fail_mark;
@@ -153,10 +156,11 @@ class gib_test_refetch_base extends gib_test_track_base;
 
   // ---- error injection and the uncorrectable log -----------------------------------------
   // Two data bits of word UE_WORD of the cache's copy of line a (bank b, set s); way: the way
-  // that took it. Every way of the set is offered the error; only a valid, clean way takes it,
-  // and the test keeps every other way of the set invalid, so exactly one must
+  // that took it. Every way of the set but skip_way (a way holding another line that already
+  // has its error) is offered the error; only a valid, clean way takes it, and the test keeps
+  // every other offered way of the set invalid, so exactly one must
   task inject_ue(longint a, int unsigned b, int unsigned s, string what, output int unsigned way,
-                 output bit ok);
+                 output bit ok, input int skip_way = -1);
     int unsigned n;
     int unsigned b0;
     int unsigned b1;
@@ -165,6 +169,7 @@ class gib_test_refetch_base extends gib_test_track_base;
     b0  = UE_WORD * gib_pkg::ECC_WORD_BITS + UE_BIT0;
     b1  = UE_WORD * gib_pkg::ECC_WORD_BITS + UE_BIT1;
     for (int unsigned w = 0; w < env.cfg.num_ways; w++) begin
+      if (int'(w) == skip_way) continue;
       gib_tb_err_inj::post(b, s, w, gib_tb_err_inj::DATA2, b0, b1);
       while (gib_tb_err_inj::req) @(posedge env.ctrl.clk);
       if (gib_tb_err_inj::result == gib_tb_err_inj::APPLIED) begin
@@ -237,6 +242,85 @@ class gib_test_refetch_base extends gib_test_track_base;
                 cnt
                 ));
   endtask
+
+  // The uncorrectable counter after a case: lo to n (one per read of the case at most)
+  task ue_count_le(int unsigned n, string what, input int unsigned lo = 1);
+    logic [31:0] cnt;
+    reg_rd(err_reg(K_ECC_UNCORR, 3), cnt);
+    expect_true(cnt >= lo && cnt <= n, $sformatf(
+                "%s: ERR_COUNT of the uncorrectable kind %0d, expected %0d to %0d", what, cnt, lo, n
+                ));
+  endtask
+
+  // ---- port reads ---------------------------------------------------------------------------
+  // Every beat of t OKAY with the bytes of line image exp on its lanes
+  function void beats_are(gib_dv_agents_pkg::gib_axi_txn t, logic [511:0] exp, string what);
+    int unsigned nbad;
+    int unsigned nresp;
+    int unsigned off;
+    string       s;
+    nbad  = 0;
+    nresp = 0;
+    s     = "";
+    expect_true(t.rdata.size() == t.beats() && t.rresp.size() == t.beats(), $sformatf(
+                "%s: %0d data beats and %0d responses of %0d",
+                what,
+                t.rdata.size(),
+                t.rresp.size(),
+                t.beats()
+                ));
+    for (int unsigned n = 0; n < t.beats() && n < t.rdata.size(); n++) begin
+      if (t.rresp[n] != RESP_OKAY) nresp++;
+      for (int unsigned l = t.lane_lo(n); l <= t.lane_hi(n); l++) begin
+        off = int'(t.byte_addr(n, l) & 63);
+        if (t.rdata[n][8*l+:8] !== exp[8*off+:8]) begin
+          if (nbad < 3)
+            s = {
+              s,
+              $sformatf(
+                  " beat %0d byte %0d %02h (expected %02h)",
+                  n,
+                  off,
+                  t.rdata[n][8*l+:8],
+                  exp[8*off+:8]
+              )
+            };
+          nbad++;
+        end
+      end
+    end
+    expect_true(nresp == 0 && nbad == 0, $sformatf(
+                "%s: %0d beats not OKAY, %0d bytes differ from the line's memory data%s",
+                what,
+                nresp,
+                nbad,
+                s
+                ));
+  endfunction
+
+  // Waits at most n cycles until every burst of ts is complete; ndone: how many are, lat: the
+  // cycles waited
+  task wait_answered(gib_dv_agents_pkg::gib_axi_txn ts[$], int unsigned n,
+                     output int unsigned ndone, output longint lat);
+    lat   = 0;
+    ndone = 0;
+    foreach (ts[i]) if (ts[i].t_done >= 0) ndone++;
+    while (ndone < ts.size() && lat < n) begin
+      env.cycles(1);
+      lat++;
+      ndone = 0;
+      foreach (ts[i]) if (ts[i].t_done >= 0) ndone++;
+    end
+  endtask
+
+  // A case may run in bank b: no earlier case left reads of it unanswered (a case that cannot
+  // run fails)
+  function bit bank_free(int unsigned b, string what);
+    if (!stuck_bank.exists(b)) return 1'b1;
+    expect_true(0, $sformatf(
+                "%s: not run, an earlier case left reads of bank %0d unanswered", what, b));
+    return 1'b0;
+  endfunction
 
   // ---- snoop counts per L1 and the coherence checker ----------------------------------------
   function void snap();

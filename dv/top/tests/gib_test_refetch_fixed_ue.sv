@@ -24,63 +24,8 @@ class gib_test_refetch_fixed_ue extends gib_test_refetch_base;
   localparam int unsigned FIXED_SIZE = 3;  // ARSIZE: 8-byte beats
   localparam int unsigned FIXED_OFF = 18;  // the beats' line offset, inside word UE_WORD
 
-  bit stuck_bank[int unsigned];  // banks where a case left reads unanswered
-
   function new(gib_tb_env env_i);
     super.new(env_i, "refetch_fixed_ue");
-  endfunction
-
-  // The uncorrectable counter after the case: at least 1, at most one per read of the case
-  task ue_count_le(int unsigned n, string what);
-    logic [31:0] cnt;
-    reg_rd(err_reg(K_ECC_UNCORR, 3), cnt);
-    expect_true(cnt >= 1 && cnt <= n, $sformatf(
-                "%s: ERR_COUNT of the uncorrectable kind %0d, expected 1 to %0d", what, cnt, n));
-  endtask
-
-  // Every beat of t OKAY with the bytes of line image exp on its lanes
-  function void beats_are(gib_dv_agents_pkg::gib_axi_txn t, logic [511:0] exp, string what);
-    int unsigned nbad;
-    int unsigned nresp;
-    int unsigned off;
-    string       s;
-    nbad  = 0;
-    nresp = 0;
-    s     = "";
-    expect_true(t.rdata.size() == t.beats() && t.rresp.size() == t.beats(), $sformatf(
-                "%s: %0d data beats and %0d responses of %0d",
-                what,
-                t.rdata.size(),
-                t.rresp.size(),
-                t.beats()
-                ));
-    for (int unsigned n = 0; n < t.beats() && n < t.rdata.size(); n++) begin
-      if (t.rresp[n] != RESP_OKAY) nresp++;
-      for (int unsigned l = t.lane_lo(n); l <= t.lane_hi(n); l++) begin
-        off = int'(t.byte_addr(n, l) & 63);
-        if (t.rdata[n][8*l+:8] !== exp[8*off+:8]) begin
-          if (nbad < 3)
-            s = {
-              s,
-              $sformatf(
-                  " beat %0d byte %0d %02h (expected %02h)",
-                  n,
-                  off,
-                  t.rdata[n][8*l+:8],
-                  exp[8*off+:8]
-              )
-            };
-          nbad++;
-        end
-      end
-    end
-    expect_true(nresp == 0 && nbad == 0, $sformatf(
-                "%s: %0d beats not OKAY, %0d bytes differ from the line's memory data%s",
-                what,
-                nresp,
-                nbad,
-                s
-                ));
   endfunction
 
   // Case: line of bank b, set s; k = 0 a FIXED read of nb beats from the DMA port, k = 1 nb
@@ -98,11 +43,7 @@ class gib_test_refetch_fixed_ue extends gib_test_refetch_base;
     logic                          [511:0] got;
     logic                          [  1:0] r     [8];
     bit                                    ok;
-    if (stuck_bank.exists(b)) begin
-      expect_true(0, $sformatf(
-                  "%s: not run, an earlier case left reads of bank %0d unanswered", what, b));
-      return;
-    end
+    if (!bank_free(b, what)) return;
     x   = la(b, s, 40'h700 + 40'h10 * s);
     exp = mem_line(x);
     gib_dv_log::info(name, $sformatf("%s: line %010h (bank %0d, set %0d)", what, x, b, s));
@@ -132,14 +73,7 @@ class gib_test_refetch_fixed_ue extends gib_test_refetch_base;
       env.masters[p].issue(t);
       ts.push_back(t);
     end
-    lat   = 0;
-    ndone = 0;
-    while (ndone < ts.size() && lat < FIXED_LIMIT) begin
-      env.cycles(1);
-      lat++;
-      ndone = 0;
-      foreach (ts[i]) if (ts[i].t_done >= 0) ndone++;
-    end
+    wait_answered(ts, FIXED_LIMIT, ndone, lat);
     expect_true(ndone == ts.size(), $sformatf(
                 "%s: %0d of %0d reads answered after %0d cycles (limit %0d)",
                 what,

@@ -116,17 +116,23 @@ class gib_test_track_base extends gib_test_snoop_l1base;
                      ));
   endtask
 
+  // The maintenance address range set to the one line a (MAINT_FIRST and MAINT_LAST), and the
+  // status bits cleared
+  task maint_range_line(longint a, string what);
+    wr_ok(R_MAINT_FIRST_LO, a[31:0] & 32'hFFFF_FFC0, what);
+    wr_ok(R_MAINT_FIRST_HI, 32'(a[39:32]), what);
+    wr_ok(R_MAINT_LAST_LO, a[31:0] & 32'hFFFF_FFC0, what);
+    wr_ok(R_MAINT_LAST_HI, 32'(a[39:32]), what);
+    wr_ok(R_MAINT_STATUS, 32'hE, {what, ": status W1C"});
+  endtask
+
   // Maintenance clean-invalidate of line a by address range, polled until DONE; the memory
   // holds back the B of its writeback for hold_cycles
   task clean_inval_held(longint a, string what, output gib_dv_agents_pkg::gib_axi_txn wb);
     logic [31:0] rd;
     bit          err;
     env.mem.set_latency(RD_LAT_MIN, RD_LAT_MAX, hold_cycles, hold_cycles);
-    wr_ok(R_MAINT_FIRST_LO, a[31:0] & 32'hFFFF_FFC0, what);
-    wr_ok(R_MAINT_FIRST_HI, 32'(a[39:32]), what);
-    wr_ok(R_MAINT_LAST_LO, a[31:0] & 32'hFFFF_FFC0, what);
-    wr_ok(R_MAINT_LAST_HI, 32'(a[39:32]), what);
-    wr_ok(R_MAINT_STATUS, 32'hE, {what, ": status W1C"});
+    maint_range_line(a, what);
     xfer(1'b1, R_MAINT_CMD, 32'h8000_0000 | 32'(MAINT_KIND_RANGE << 4) | 32'(MAINT_OP_CLEAN_INVAL),
          4'hf, rd, err);
     check(!err, $sformatf("%s: MAINT_CMD answered PSLVERR", what));

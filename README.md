@@ -544,6 +544,16 @@ Found by the long seeds of the full-system test and by reasoning on the dirty-li
   scrub queue ahead of the replay queue, or gives such a replay a wait condition that the
   refetch's exit clears (bank chapter, T1 and the T3 table; ordering chapter, Pipeline input
   priority).
+- Further shapes of that hang (`top_refetch_race`, `top_refetch_race_client`, known
+  failing; every hang with no memory read of the line): two clean lines of one set and bank
+  with an uncorrectable word each, read at once from every port (single beats and a FIXED
+  read of 8 beats over each); eight reads of such a line while every MSHR of its bank is
+  held by misses to other sets (the misses are answered when their fills come, the reads
+  never); a clean by address range of the line started while reads of it wait for the
+  refetch (`MAINT_STATUS` stays BUSY); an 8-byte write beside reads of the line on some
+  seeds. By the chapters' rules the lookups that a refetch's set or line lock turns away
+  replay ready at once and are older than the refetch's own replay entry (no MSHR free),
+  and ready replays outrank the scrub queue and maintenance steps at T1.
 - A refetch that invalidates a way whose tag fails parity can count that entry's untrusted
   dirty bit as a dirty line leaving, so the dirty-line count can go low; the same pass
   raises the parity event, which makes the count suspect in that cycle, so `clean` stays low
