@@ -29,3 +29,8 @@ $(eval $(call dvtop_pair,refetch_fixed_ue,+test=refetch_fixed_ue))
 # FIXED reads of 2, 4 and 8 beats and eight single-beat reads from the ports in turn, each over
 # a clean line whose word 2 the cache holds poisoned (an L1's CDPOISON, then a clean by range).
 $(eval $(call dvtop_pair,refetch_poison_ue,+test=refetch_poison_ue))
+
+# Requests racing a refetch: two uncorrectable lines of one set read at once from every port
+# (single beats and FIXED reads of 8 beats), the refetch with every MSHR of its bank held by
+# misses, a clean by range while reads wait for the refetch, a partial write beside reads.
+$(eval $(call dvtop_pair,refetch_race,+test=refetch_race))
