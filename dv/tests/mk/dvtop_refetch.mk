@@ -25,3 +25,8 @@ $(eval $(call dvtop_one,refetch_excl_armed,+test=refetch_excl_armed +seed=1,data
 # FIXED reads of 2, 4 and 8 beats (one line request per beat) and eight back-to-back
 # single-beat reads from every port, each over a clean line with an uncorrectable word.
 $(eval $(call dvtop_pair,refetch_fixed_ue,+test=refetch_fixed_ue))
+
+# Two refetches of one set close together, one of them of a line L1 0 holds: a FIXED read of
+# 2 beats and two single-beat reads of the held line, and reads of it and of a second line of
+# its set, each over an uncorrectable word.
+$(eval $(call dvtop_pair,refetch_probe,+test=refetch_probe))

@@ -154,9 +154,10 @@ class gib_test_refetch_base extends gib_test_track_base;
   // ---- error injection and the uncorrectable log -----------------------------------------
   // Two data bits of word UE_WORD of the cache's copy of line a (bank b, set s); way: the way
   // that took it. Every way of the set is offered the error; only a valid, clean way takes it,
-  // and the test keeps every other way of the set invalid, so exactly one must
+  // and the test keeps every other way of the set invalid, so exactly one must. skip (if >= 0)
+  // is a way left out: one that already holds another line's injected word of the set
   task inject_ue(longint a, int unsigned b, int unsigned s, string what, output int unsigned way,
-                 output bit ok);
+                 output bit ok, input int skip = -1);
     int unsigned n;
     int unsigned b0;
     int unsigned b1;
@@ -165,6 +166,7 @@ class gib_test_refetch_base extends gib_test_track_base;
     b0  = UE_WORD * gib_pkg::ECC_WORD_BITS + UE_BIT0;
     b1  = UE_WORD * gib_pkg::ECC_WORD_BITS + UE_BIT1;
     for (int unsigned w = 0; w < env.cfg.num_ways; w++) begin
+      if (int'(w) == skip) continue;
       gib_tb_err_inj::post(b, s, w, gib_tb_err_inj::DATA2, b0, b1);
       while (gib_tb_err_inj::req) @(posedge env.ctrl.clk);
       if (gib_tb_err_inj::result == gib_tb_err_inj::APPLIED) begin

@@ -15,6 +15,7 @@
 `include "dv/top/tests/gib_test_refetch_partial_wb.sv"
 `include "dv/top/tests/gib_test_refetch_excl_armed.sv"
 `include "dv/top/tests/gib_test_refetch_fixed_ue.sv"
+`include "dv/top/tests/gib_test_refetch_probe.sv"
 
 function automatic gib_test_base new_refetch_test(string name, gib_tb_env env);
   case (name)
@@ -52,6 +53,11 @@ function automatic gib_test_base new_refetch_test(string name, gib_tb_env env);
       gib_test_refetch_fixed_ue t_refetch_fixed_ue;
       t_refetch_fixed_ue = new(env);
       return t_refetch_fixed_ue;
+    end
+    "refetch_probe": begin
+      gib_test_refetch_probe t_refetch_probe;
+      t_refetch_probe = new(env);
+      return t_refetch_probe;
     end
     default: return null;
   endcase
