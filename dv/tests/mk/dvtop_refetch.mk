@@ -34,3 +34,8 @@ $(eval $(call dvtop_pair,refetch_poison_ue,+test=refetch_poison_ue))
 # (single beats and FIXED reads of 8 beats), the refetch with every MSHR of its bank held by
 # misses, a clean by range while reads wait for the refetch, a partial write beside reads.
 $(eval $(call dvtop_pair,refetch_race,+test=refetch_race))
+
+# Two refetches of one set close together, one of them of a line L1 0 holds: a FIXED read of
+# 2 beats and two single-beat reads of the held line, and reads of it and of a second line of
+# its set, each over an uncorrectable word.
+$(eval $(call dvtop_pair,refetch_probe,+test=refetch_probe))
