@@ -365,10 +365,11 @@ released early when the atomic turns into a replay at T4 or is not performed at 
 **Decision (waiting for a lock).** A demand lookup whose line is locked at T3 replays with
 ``WAIT_LOCK`` and the identifier of the lock it met, ``lk_hit_id``, also when it meets a
 same-set hazard or a refetch's set lock in the same pass (the atomic's own same-set hazard,
-T4 to D2, ends before its lock, and whatever the re-entry meets it checks again); only a
-lookup of an unlocked line retries at once on those. The identifier is {0, lock entry} for a
-lock entry, {1, fetch table entry} for a line fetched for an atomic that has not executed
-yet (a line that is in both names the lock entry, which is released later). The replay entry
+T4 to D2, ends before its lock, and whatever the re-entry meets it checks again); a lookup
+of an unlocked line waits for the refetch on a refetch's set or line lock (``WAIT_REFETCH``,
+:doc:`bank`, Replay queue) and retries at once on a same-set hazard alone. The identifier
+is {0, lock entry} for a lock entry, {1, fetch table entry} for a line fetched for an atomic
+that has not executed yet (a line that is in both names the lock entry, which is released later). The replay entry
 becomes ready when that lock is released (``lock_rel_id``, in the cycle of its write at T4
 or one cycle before, since T3 saw the lock held one cycle before the write) or when the lock
 is not held (``lock_held_id``); it does not re-enter T1 before. A lock entry is released at

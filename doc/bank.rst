@@ -223,14 +223,16 @@ T1: input selection and admission
 ---------------------------------
 
 Each cycle T1 takes at most one operation, in the priority order of :doc:`ordering`
-(Pipeline input priority): a fill from the MSHR file's fill queue, a snoop entry's update
-pass, a ready replay entry, the scrub queue (a rewrite, or a refetch), a maintenance step
-pass, a new demand request, a prefetch. Nothing is taken while the tag sweep runs
-(``init_busy``) or in a tag write bubble. The replays outrank the scrub queue, yet a
-refetch always enters: no replay that waits on a refetch is ready meanwhile (a request
-that meets a refetch's set or line lock waits, ``WAIT_REFETCH``, Replay queue), and every
-other ready replay leaves T1 after one pass, either for good or waiting again on an event
-of its own, so the stream of ready replays runs dry while the refetch waits.
+(Pipeline input priority): in an atomic's write slot only the dirty step of an
+AtomicCompare (``SRC_ATDIRTY``, Atomic write slot above); otherwise a fill from the MSHR
+file's fill queue, a snoop entry's update pass, a ready replay entry, the scrub queue (a
+rewrite, or a refetch), a maintenance step pass, a new demand request, a prefetch. Nothing
+is taken while the tag sweep runs (``init_busy``) or in a tag write bubble. The replays
+outrank the scrub queue; a refetch still enters, since no replay ready at once waits on it
+(a request that meets a refetch's set or line lock waits for a refetch at T4 or a freed
+locking entry, ``WAIT_REFETCH``, Replay queue), and the other replays come back ready only
+while causes that do not depend on the refetch last (:doc:`ordering`, Pipeline input
+priority).
 
 **Admission.** A new request or a prefetch enters only while the replay queue has more
 free entries than the operations in flight that may still need one (:doc:`ordering`,
@@ -295,10 +297,15 @@ pending MSHR):
        the set is locked (a refetch in the set waits in the scrub queue or is in T2 or
        T4), or the line is locked (a refetch of the line waits in the replay queue)
      - replay: a stale tag read alone retries at once (``WAIT_NONE``); a set or line lock
-       of a refetch, with or without a stale tag read, waits until a refetch or a locking
-       entry passes T4 (``WAIT_REFETCH``), since the pass must not use the line before the
-       refetch has invalidated it; if the line is also locked by an atomic, the replay
-       waits for that lock instead (``WAIT_LOCK``, next row).
+       of a refetch, with or without a stale tag read, waits until a refetch passes T4 or
+       T4 frees a locking entry (``WAIT_REFETCH``), since the pass must not use the line
+       before the refetch has invalidated it; if the line is also locked by an atomic, the
+       replay waits for that lock instead (``WAIT_LOCK``, next row). Between two refetches
+       of a set the one ahead goes first: a refetch in T3 is not locked by one behind it in
+       T2, but it allocates nothing in that pass (that one's line may be dirty by its write's
+       own T4, so it must not become a victim): it invalidates its way and waits
+       (``WAIT_REFETCH``) unless an L1 may hold its line, in which case it goes on to its
+       back-invalidation (a snoop decision allocates no way).
    * - the line is locked by an atomic (a lock entry, or a fetched line waiting for its
        atomic)
      - replay until that lock is released (``WAIT_LOCK`` on the lock's identifier,
@@ -434,8 +441,9 @@ with its wait condition:
      - at once (same-set hazard: a stale tag read; no free lock entry for an atomic, a
        guard never taken: retry).
    * - ``WAIT_REFETCH``
-     - after the entry's T3, a refetch passes T4 or T4 frees an entry that locks its line
-       (the only places where a refetch's set or line lock ends or moves; see below).
+     - from the cycle of the entry's T3 on, a refetch passes T4 or T4 frees an entry that
+       locks its line (where a refetch's set or line lock met at T3 ends or changes; see
+       below).
    * - ``WAIT_LOCK``
      - line lock ``wait_idx`` of the atomics unit (a lock entry, or a line fetched for an
        atomic) is released, in this or the previous cycle, or is not held.
@@ -458,12 +466,15 @@ with its wait condition:
 The previous cycle's release pulses are kept, since a T3 check may have seen an MSHR,
 victim entry or lock valid one cycle before the T4 write. Each entry holds its own wait
 index and compares it with the release vectors (MSHR, victim entry, lock identifier): no
-entry is searched for. ``WAIT_REFETCH`` has no index: a refetch's set lock (its scrub
-queue entry, then the refetch in T2 to T4) ends at the refetch's T4, and a line lock when
-T4 frees the locking entry, so every entry waiting on this kind becomes ready at each such
-event and checks its locks again at T3. A new entry is woken only by an event of the cycle
-before its write (its T3 saw the lock then); the event of the write cycle is its own pass,
-which ends no lock it met, so a turned-away entry never wakes itself. ``WAIT_MSHR_ANY`` and ``WAIT_FILL`` also
+entry is searched for. ``WAIT_REFETCH`` has no index: the set lock that a refetch holds
+from its scrub queue entry through its T2 to its T4 ends at its T4 (it ends there, or the
+refetch replays and holds a line lock from its entry, locking the set again from each later
+pass's T2 to its T4 while it stays a refetch), and a line lock ends when T4 frees the
+locking entry; so every entry waiting on this kind becomes ready at each such event and
+checks its locks again at T3, where a lock that came back turns it away again. A new entry
+is woken only by an event of the cycle before its write (its T3 saw the lock then); the
+event of the write cycle is its own pass, which ends no lock it met, so a turned-away entry
+never wakes itself. ``WAIT_MSHR_ANY`` and ``WAIT_FILL`` also
 clear when a fill enters T1: its MSHR is released at its T4, three cycles later, and a
 request woken then re-enters T1 at the earliest in the next cycle, so it reaches T4 just
 after the release instead of about five cycles later (the MSHR's idle time between release
@@ -585,9 +596,11 @@ and reports, per word, correctable and uncorrectable. D2 then:
   answers the write. From D2 until the refetch leaves T4 the set is locked: a lookup in it
   replays, so no other request sees or dirties the line, or evicts it as a dirty victim,
   meanwhile (a refetch is rare, so the set lock costs nothing measurable). A refetch that
-  replays at its T4 (no free MSHR, victim entry or allowed way, a bandwidth cap, or a stale
-  tag read) locks its line instead from its replay entry until it goes ahead (`T4: order,
-  victim and execution`_, Per-line order). A refetch whose
+  replays at its T4 (for any cause: no free MSHR, victim entry or allowed way, a bandwidth
+  cap, a stale tag read, another refetch's lock, a snoop entry, a back-invalidation) locks
+  its line instead from its replay entry until it goes ahead (`T4: order, victim and
+  execution`_, Per-line order), and while it stays a refetch each of its later passes
+  locks the set again from its T2 to its T4. A refetch whose
   tag read turns out stale at T3 replays as a refetch (it has not invalidated yet) and
   then takes the hit way. A partial write into an
   uncorrectable word of a dirty line answers SLVERR and leaves that word's bytes

@@ -227,9 +227,10 @@ compete for the one RAM port in a cycle.
 Pipeline input priority
 -----------------------
 
-**Rule.** Each cycle the tag pipeline takes one pass from, in order of priority: a fill;
-an eligible replay; a maintenance or atomic step (including a scrub rewrite or re-fetch
-and the tag initialisation sweep); a new demand
+**Rule.** Each cycle the tag pipeline takes one pass from, in order of priority: in an
+atomic's write slot, the dirty step of an AtomicCompare; otherwise a fill; a snoop entry's
+update pass; an eligible replay; the scrub queue (a scrub rewrite or a re-fetch); a
+maintenance step pass (the tag initialisation sweep runs before any of them); a new demand
 request from the input queue; a prefetch from the input queue.
 
 **Hazard.** Fills have no ready and release MSHRs, on which every replayed miss waits;
@@ -237,9 +238,8 @@ replays before new requests keep per-line order and bound the replay queue; step
 locked operations and release their locks; prefetches last never delay a demand.
 
 **Enforced by** ``gib_bank``. Fills arrive at most once per two cycles per bank at the
-main configuration's master bandwidth, so lower priorities are not starved. A snoop
-entry's update pass comes right after the fills, and a maintenance step pass after the
-scrub queue (:doc:`bank`, T1: input selection and admission).
+main configuration's master bandwidth, so lower priorities are not starved
+(:doc:`bank`, T1: input selection and admission).
 
 **Why no source a replay waits on is starved.** A replay waits on a fill (an MSHR or a
 reserved way released: fills come first), a victim entry's write response or a free
@@ -247,19 +247,23 @@ victim entry (the memory interface, outside T1), a response buffer (drained by t
 ports), an atomic's line lock (released by the atomics unit in its own stages), a
 partition's bandwidth (a timer), a snoop entry (its update pass comes before the
 replays), an older entry of its line (a replay itself) or a refetch (the scrub queue,
-below the replays, or a refetch's entry in the replay queue). The only replays that are
-ready at once are those of a stale tag read, whose older pass leaves D2 within three
-cycles, and the guards and cache-as-RAM zero-fill passes that succeed on their next pass;
-a request that meets a refetch's set or line lock is not one of them: it waits until a
-refetch passes T4 or T4 frees a locking entry (``WAIT_REFETCH``), the only places where
-such a lock ends. While a refetch waits in the scrub queue, or its locking entry waits
-behind older entries, the ready replays therefore run dry within a bounded number of
-passes and the refetch enters. Refetches never wait on each other in a cycle: a refetch
-that meets another refetch's lock (a younger one in the scrub queue, one in T2 or T4, or an
-older locking entry of its line) waits like any request (``WAIT_REFETCH``), and what it
-waits for is a scrub queue entry (which waits for T1 only), a pass at T4, or an older
-locking entry, which is stopped only by older locking entries of its line, by the scrub
-queue or by a refetch in T2 or T4.
+below the replays, or a refetch's entry in the replay queue). A request that meets a
+refetch's set or line lock does not come back at once: it waits until a refetch passes T4
+or T4 frees a locking entry (``WAIT_REFETCH``), where a lock it met ends or changes, and
+wakes on its own pass never. The replays that do come back ready at once, or soon, do so
+only while causes last that do not depend on a refetch: a stale tag read (until the older
+pass leaves D2), full response buffers (until the ports drain them), every allowed way
+reserved by a snoop entry or an atomic with no MSHR valid (until that entry or atomic
+ends), the guards and cache-as-RAM zero-fill passes (one pass). So while a refetch waits in
+the scrub queue, or its locking entry waits behind older entries, the ready replays run
+dry once those causes end, and the refetch enters. Between refetches: a refetch is stopped
+by the scrub queue's younger refetches of its set (they wait for T1 only), by a refetch in
+T4 of its set (ahead of it; it passes T4), and by older locking entries of its line (which
+are stopped only by older ones, the scrub queue or a refetch in T4); a refetch in T2 of
+its set, behind it, does not stop it (it allocates nothing in that pass, :doc:`bank`, T3
+table). A refetch that is stopped and does not stay a refetch (its tag read was not stale
+and no L1 may hold its line) has invalidated its way and is an ordinary request from then
+on. So of the refetches of a set the one furthest ahead always makes progress.
 
 Merging into an MSHR
 --------------------

@@ -177,12 +177,14 @@ module gib_replay_queue #(
     if (mshr_fail) mshr_fail_resp_q <= mshr_fail_resp;
   end
 
-  // Refetch locks end only at T4: a refetch's set lock (scrub queue, then T2 to T4) at the
-  // refetch's T4, an entry's line lock when T4 frees the entry. A request turned away by such a
-  // lock at T3 waits for the next of these events (WAIT_REFETCH) instead of re-entering T1 at
-  // once. Its entry is written at its own T4, one cycle after the T3 check: an event of the
-  // cycle before (kept in rf_ev_q) may have ended the lock it saw; an event of the write cycle
-  // is the writer's own pass, which ends no lock it saw, so it never wakes the writer.
+  // A refetch lock met at T3 ends or changes only at T4: a refetch's set lock (scrub queue,
+  // then T2 to T4) at the refetch's T4 (a refetch that replays holds a line lock from then,
+  // and locks the set again from each later pass's T2 to its T4), an entry's line lock when
+  // T4 frees the entry. A request turned away by such a lock waits for the next of these
+  // events (WAIT_REFETCH) instead of re-entering T1 at once. Its entry is written at its own
+  // T4, one cycle after the T3 check: an event of the cycle before (kept in rf_ev_q) may have
+  // ended the lock it saw; an event of the write cycle is the writer's own pass, which ends no
+  // lock it saw, so it never wakes the writer.
   always_comb begin
     rf_ev = rf_t4 || (free_valid && lock_q[free_e]);
   end

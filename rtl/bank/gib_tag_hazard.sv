@@ -50,8 +50,10 @@ module gib_tag_hazard #(
     input logic [$clog2(HIT_DEPTH+1)-1:0] hr_count,
     input logic [$clog2(HIT_DEPTH+1)-1:0] hw_count,
     input logic [$clog2(SC_DEPTH+1)-1:0] sc_count,
-    // Lock on the set (pending refetch)
+    // Lock on the set (pending refetch), and for a refetch another refetch of its set in T2
+    // (behind it: not a lock, but this pass may not allocate)
     input logic lock_hit,
+    input logic rf_behind,
     // Atomics and exclusives unit: line lock, lock entry free, legality, failed fetch, monitor
     input logic at_lk_hit,
     input logic [gib_bank_pkg::LOCK_ID_W-1:0] at_lk_id,
@@ -233,6 +235,13 @@ module gib_tag_hazard #(
     rf_held = s3_op.src == SRC_REFETCH && (rf_h != '0);
   end
   assign rf_keep = s3_op.valid && (frc_ways != '0) && (rf_held || snp_lk_hit);
+
+  // A refetch with another refetch of its set behind it in T2 is not locked out by it, but
+  // that one's line may still be dirty by its write's own T4 (not performed) and must not be
+  // chosen as a victim: this pass invalidates its own way and replays instead of allocating,
+  // unless it snoops the holders of its line first (a snoop decision allocates nothing)
+  logic rf_nalloc;
+  assign rf_nalloc = rf_behind && !rf_held;
 
   // Prefetches, fills and other passes carry no coherence kind
   assign coh = (s3_op.src == SRC_NEW || s3_op.src == SRC_REFETCH) ? s3_op.req.coh : COH_NONE;
@@ -451,18 +460,19 @@ module gib_tag_hazard #(
         end else begin
           d.act = ACT_DROP;
         end
-      end else if (sset || lock) begin
+      end else if (sset || lock || rf_nalloc) begin
         // A prefetch never replays: any hazard drops it. A line locked by the atomics unit
         // waits for that lock's release (at most the atomic's six cycles from T3 to A3, or
         // until a fetched line's atomic has executed), also behind a stale tag read or a
-        // refetch's lock, which the re-entry checks again. A refetch's set or line lock waits
-        // until a refetch or a locking entry passes T4 (every such lock ends at such a pass):
-        // a replay ready at once would keep the scrub queue, below the replays at T1, or the
-        // younger locking entry, behind the older replays, out for ever. Only a stale tag read
-        // (the older pass leaves D2 within three cycles) retries at once.
+        // refetch's lock, which the re-entry checks again. A refetch's set or line lock, and a
+        // refetch that may not allocate, wait for the next refetch at T4 or freed locking
+        // entry (the lock met here ends or changes only there): a replay ready at once would
+        // keep the scrub queue, below the replays at T1, or the younger locking entry, behind
+        // the older replays, out for ever. Only a stale tag read (the older pass leaves D2
+        // within three cycles) retries at once.
         if (is_pf) d.act = ACT_DROP;
         else if (at_lk_hit) d = op_replay(d, WAIT_LOCK, at_lk_id);
-        else if (lock_hit) d = op_replay(d, WAIT_REFETCH, '0);
+        else if (lock_hit || rf_nalloc) d = op_replay(d, WAIT_REFETCH, '0);
         else d = op_replay(d, WAIT_NONE, '0);
       end else if (is_exw && (!mx_armed || (|inv_ways)) && s3_op.src != SRC_REFETCH) begin
         // Not armed: answered OKAY, nothing written, monitor unchanged. A refetch was armed

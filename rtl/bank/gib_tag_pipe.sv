@@ -305,7 +305,9 @@ module gib_tag_pipe #(
   logic                   w1_v_q;
   logic                   w2_v_q;
   logic                   lock3;
-  logic                   rf_set3;  // a refetch in T2 or T4 of the T3 set
+  logic                   rf_t2_set3;  // a refetch in T2 of the T3 set (behind the T3 op)
+  logic                   rf_t4_set3;  // a refetch in T4 of the T3 set (ahead of the T3 op)
+  logic                   rf_behind3;  // the T3 op is a refetch with another of its set in T2
   // Way lockdown: window check results (gib_lock_check)
   logic                   car3;
   logic                   lfill3;
@@ -581,6 +583,7 @@ module gib_tag_pipe #(
       .hw_count    (hw_count),
       .sc_count    (sc_count),
       .lock_hit    (lock3),
+      .rf_behind   (rf_behind3),
       .at_lk_hit   (at_lk_hit),
       .at_lk_id    (at_lk_id),
       .at_lk_free  (at_lk_free),
@@ -888,8 +891,8 @@ module gib_tag_pipe #(
 
   // Locks (below): a refetch in T2 or T4 of the T3 set; the line lock is looked up with the T3
   // line, leaving out the op's own entry, so that the refetch itself is not stopped by it
-  assign rf_set3 = (s2_q.valid && s2_q.src == SRC_REFETCH && s2_q.set == s3_q.set) ||
-      (s4_q.valid && s4_q.src == SRC_REFETCH && s4_q.set == s3_q.set);
+  assign rf_t2_set3 = s2_q.valid && s2_q.src == SRC_REFETCH && s2_q.set == s3_q.set;
+  assign rf_t4_set3 = s4_q.valid && s4_q.src == SRC_REFETCH && s4_q.set == s3_q.set;
   assign rql_line = s3_q.req.line_addr;
   assign rql_excl_valid = s3_q.has_entry;
   assign rql_excl_idx = s3_q.rq_idx;
@@ -900,9 +903,14 @@ module gib_tag_pipe #(
   // in the scrub queue, which it leaves at the end of the cycle. A refetch in T4 locks the set
   // too (one whose tag read was stale invalidates nothing there and replays), and one waiting
   // in the replay queue locks its line (rql_hit), from the cycle after its T4 until its entry
-  // is freed
+  // is freed. Between two refetches of a set the one ahead goes first: a refetch in T3 is not
+  // turned away by one behind it in T2 (else two refetches that each stay refetches, a stale
+  // one and one keeping a way an L1 holds, would turn each other away at every pass); it acts
+  // on its own way but allocates nothing while that one's line may still be dirty by its
+  // write's own T4 (rf_behind3: it replays unless it snoops first)
   assign lock_set = s3_q.set;
-  assign lock3 = sc_lock_hit || rql_hit || rf_set3;
+  assign rf_behind3 = rf_t2_set3 && s3_q.src == SRC_REFETCH;
+  assign lock3 = sc_lock_hit || rql_hit || rf_t4_set3 || (rf_t2_set3 && s3_q.src != SRC_REFETCH);
   assign rf_t4 = s4_q.valid && s4_q.src == SRC_REFETCH;
 
   // The admission decision and the T4 outcome are observed by the bound checker and coverage
