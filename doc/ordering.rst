@@ -137,7 +137,11 @@ Per-line order through replay
 T3. A request that meets a hazard is put in the replay queue; a new request to a line that
 already waits in the replay queue is put in the replay queue behind it, even if the new
 request itself meets no hazard. Replayed requests to one line re-enter in their queue
-order.
+order. A read or partial write that D2 sends back as a refetch (a clean line with an
+uncorrectable word) is performed when the refetch goes ahead: a write that reached T3
+after it and merged into the refetch's MSHR is performed first (an MSHR's writes are
+ordered before its reads, Merging into an MSHR), which AXI allows, since it orders no read
+against a write.
 
 **Hazard.** Without it a younger read could pass an older write to the same line that was
 waiting in the replay queue and return stale data, or a younger write could be performed

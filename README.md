@@ -394,20 +394,25 @@ Synthesis (ASAP7, clock 2 ns, timed before placement without wire parasitics):
   synthesis; not run on this tree; no figure.
 - The bank of the smallest configuration on this tree, on its own (`make synth-unit
   UNIT=bank CONFIG=dramless_client SYN_KEEP=children SYN_KEEP_SKIP="u_in u_wdb"`, its blocks
-  kept): 143,568 cells, 20,688 flops, 27 macros; 42,059 cells outside the parts of
-  `SYN_BANK_PARTS` before the event outputs became one (of which the event outputs, `u_evt`,
-  6,966), so 35,093 in no part now. Setup -692.3 ps at the slow corner before placement,
-  +394.1 ps at the fast one: the bank's inputs have no register here (worst from the input
-  `pwr.retain`, which in the top comes from a register of the power controller, through the
-  way liveness into the tag pipeline's T4 logic and the replay queue), and the tag pipeline's
-  T4 outputs reach the event outputs' dirty count without one (-613.2 ps into `dirty_cnt_q`,
-  about 1.6 ns of it in the tag pipeline's dirty-count logic; Targets). The same run on the
-  tree before the recount repair: 143,275 cells, -856.7 ps, the same failing endpoints.
+  kept): 139,904 cells, 20,689 flops, 27 macros; 35,019 cells in no part of
+  `SYN_BANK_PARTS` (the bank's own logic 17,894 with the input queues and the write data
+  buffer, the replay queue 8,707, the snoop unit 6,585, the maintenance step unit 1,492, the
+  eager clean 341). Setup -790.1 ps at the slow corner before placement (4,310 failing
+  endpoints over both corners), +344.9 ps at the fast one; hold +2.7 / -8.4 ps before hold
+  repair. The bank's inputs have no register here (the worst paths start at the input
+  `pwr.retain`, which in the top comes from a register of the power controller, and run
+  through the way liveness into the tag pipeline's T4 logic), and the tag pipeline's T4
+  outputs reach the event outputs' dirty count without one (the worst endpoints,
+  `dirty_cnt_q`; per part at the slow corner: event outputs -790.1, tag pipeline -691.3,
+  atomics unit -680.4, replay queue -655.7, data stages -480.7 ps; Targets). The same run on
+  the tree before the refetch-lock wait: 143,568 cells, -692.3 / +394.1 ps, the same failing
+  endpoints (-613.2 ps into `dirty_cnt_q`); before the recount repair: 143,275 cells,
+  -856.7 ps.
 - Units on their own on this tree (`make synth-unit`, run as the first step of
   `make pnr-unit`, smallest configuration; cells, setup WC / BC before placement): port
   47,754, +29.2 / +433.4 ps (worst `s_arlen` to `s_arready`); register block 24,587,
-  +1,004.0 / +1,223.2 ps; memory interface 27,898, +446.0 / +625.7 ps; tag pipeline 14,456,
-  -1,040.6 / -88.4 ps (Targets; one T4 term older); response buffers 14,464, +383.5 /
+  +1,004.0 / +1,223.2 ps; memory interface 27,898, +446.0 / +625.7 ps; tag pipeline 14,737,
+  -978.8 / -58.5 ps (Targets); response buffers 14,464, +383.5 /
   +604.5 ps; atomics unit 15,902, +422.8 / +628.2 ps; victim buffer 2,348, +578.0 / +692.2
   ps; snoop crossbar 4,022, +1,060.4 / +1,238.2 ps; data stages 7,245, +407.8 / +608.2 ps.
 - Gate-level (`make gls GLS_STAGE=synth`, Icarus, the smallest configuration's synthesized
@@ -439,7 +444,7 @@ registers); the rows not laid out give the previous release's synthesis:
 
 | unit | tree | cells | result | setup WC / BC | hold WC / BC |
 |---|---|---|---|---|---|
-| power and quiesce controller (`pwr_ctrl`, die sized for its 2,888 pins) | this tree | 652 | routed, 0 router violations, 0 antenna violations, checks 0 | +652.8 / +733.4 ps | +48.3 / +7.6 ps |
+| power and quiesce controller (`pwr_ctrl`, die sized for its 2,888 pins) | this tree | 626 | routed, 0 router violations, 0 antenna violations, checks 0 | +651.8 / +732.7 ps | +58.9 / +7.8 ps |
 | maintenance engine (`maint_engine`) | this tree | 2,022 | routed, 0 router violations, 0 antenna violations, checks 0 | +552.9 / +678.4 ps | +45.9 / +19.3 ps |
 | response crossbar (`rsp_xbar`) | this tree | 1,074 | routed, 0 router violations, 0 antenna violations, checks 0 | +392.3 / +597.3 ps | +48.3 / +14.5 ps |
 | victim buffer (`victim_buffer`, a part of the bank) | this tree | 2,348 | routed, 0 router violations, 0 antenna violations, checks 0 | +535.4 / +672.3 ps | +42.4 / +8.5 ps |
@@ -453,7 +458,7 @@ registers); the rows not laid out give the previous release's synthesis:
 | data array and SECDED (`data_array`, a part of the bank) | this tree | 11,753 | not routed, two attempts: at the configuration's 45% utilization, detailed placement of 8 buffers added by global routing's repair failed (DPL-0036, the cells between the 12 RAM macros); at 30% (a local setting, not kept), clock-tree synthesis's hold repair reached its buffer limit (RSZ-0060, -84.4 ps at a RAM macro's write data input after 3,817 buffers) | after synthesis +667.0 / +736.2 ps | after synthesis +31.2 / -6.4 ps (before hold repair) |
 | register block (`regs`, clk and pclk) | this tree | 24,587 | not routed: detailed routing killed twice by the machine's memory limit (7.9 GB peak, beside the other runs and CI); after global routing (estimated parasitics) setup +539.3 ps, 0 setup and 0 hold violations | after synthesis +1,004.0 / +1,223.2 ps | after synthesis +32.3 / -6.8 ps (before hold repair) |
 | slave port (`port`) | this tree | 47,754 | not routed: detailed routing killed twice by the machine's memory limit (11.3 GB peak beside other runs); after global routing (estimated parasitics) setup +13.0 ps, 0 setup and 0 hold violations | after synthesis +29.2 / +433.4 ps | after synthesis +38.3 / -6.5 ps (before hold repair) |
-| tag pipeline with tag and LRU arrays, snoop directory and snoop unit (`tag_pipe`, a part of the bank) | this tree but for one term of the directory parity report | 14,456 | synthesized only, FAIL on setup at both corners (not laid out: it cannot pass) | after synthesis -1,040.6 / -88.4 ps | after synthesis -2.3 / -11.3 ps (before hold repair) |
+| tag pipeline with tag and LRU arrays, snoop directory and snoop unit (`tag_pipe`, a part of the bank) | this tree | 14,737 | synthesized only, FAIL on setup at both corners (not laid out: it cannot pass) | after synthesis -978.8 / -58.5 ps | after synthesis -2.3 / -11.3 ps (before hold repair) |
 | MSHR file (`mshr_file`, a part of the bank) | not laid out on this release's trees | 33,372 (previous release's synthesis) | not laid out | | |
 
 Not laid out on this tree: the MSHR file (33,372 cells in the previous release's synthesis;
@@ -466,10 +471,9 @@ twice by the machine's memory limit (11.3 GB peak beside three other runs, at 20
 its first pass); after global routing its setup slack was +13.0 ps with estimated parasitics,
 so its ARREADY path (`s_arlen` to `s_arready`, +29.2 ps after synthesis, through the ACE
 decode and the tracking read acceptance) is likely to fail after routing. The tag pipeline was
-synthesized only: it fails setup (-1,040.6 ps at the slow corner, -88.4 ps at the fast one;
-worst from the live configuration input `regs[1078]` through the T4 decisions to the outputs
-`mx_dis_en`, `d1_op` and `dirty_inc`, 36 cells), so its layout cannot pass; one term of its T4
-logic changed after that run (the directory parity report of a lookup that snoops). A second
+synthesized only: it fails setup (-978.8 ps at the slow corner, -58.5 ps at the fast one, 737
+failing endpoints; worst from the input `shut_pend` through the T4 decisions to the outputs
+`mx_dis_en`, `d1_op`, `mx_keep_own` and `dirty_inc`), so its layout cannot pass. A second
 attempt at its timing, moving the D1 register into the tag pipeline and giving T4 registered
 copies of the way state, the step pass kind and the MSHR valid vector (no cycle changed, every
 test's figures identical), made it worse (-910.8 ps after synthesis, 675 failing endpoints
@@ -531,38 +535,22 @@ Tests listed in `dv/tests/known_failing.txt` (they run in `make test` and are re
   pages; in the smallest configuration the banks drop most prefetches (2 of 4 MSHRs kept for
   demand) and the 8-entry hint table is replaced 56 times in 64 inserts.
 
-Found by the long seeds of the full-system test and by reasoning on the dirty-line count:
+Found by reasoning on the dirty-line count and on the refetch locks:
 
-- A FIXED read burst of five or more beats over a clean line with an uncorrectable word hangs
-  its bank (a livelock; `top_system_l14_client` of `make test-system` hangs on it;
-  `top_refetch_fixed_ue`, `top_refetch_fixed_ue_client`, known failing; in the main
-  configuration eight back-to-back single-beat reads of such a line from the six ports hang
-  too): every lookup of the line becomes a refetch in the scrub queue or meets a refetch's
-  set lock, whose replays are ready at once, and the replay queue outranks the scrub queue at
-  T1 (`gib_tag_select`), so with four such replays circulating the refetch never enters T1
-  and nothing behind it in the bank moves. A repair takes a refetch from the
-  scrub queue ahead of the replay queue, or gives such a replay a wait condition that the
-  refetch's exit clears (bank chapter, T1 and the T3 table; ordering chapter, Pipeline input
-  priority).
-- Further shapes of that hang (`top_refetch_race`, `top_refetch_race_client`, known
-  failing; every hang with no memory read of the line): two clean lines of one set and bank
-  with an uncorrectable word each, read at once from every port (single beats and a FIXED
-  read of 8 beats over each); eight reads of such a line while every MSHR of its bank is
-  held by misses to other sets (the misses are answered when their fills come, the reads
-  never); a clean by address range of the line started while reads of it wait for the
-  refetch (`MAINT_STATUS` stays BUSY); an 8-byte write beside reads of the line on some
-  seeds. By the chapters' rules the lookups that a refetch's set or line lock turns away
-  replay ready at once and are older than the refetch's own replay entry (no MSHR free),
-  and ready replays outrank the scrub queue and maintenance steps at T1.
 - A refetch that invalidates a way whose tag fails parity can count that entry's untrusted
   dirty bit as a dirty line leaving, so the dirty-line count can go low; the same pass
   raises the parity event, which makes the count suspect in that cycle, so `clean` stays low
   until a recount (not visible at the ports; no test). A refetch that invalidates its own
   dirty way and then evicts another dirty victim counts one line leaving for the two, so the
   count stays high and a clean bank reads not clean until a sweep recounts.
-- From long-idle retention, a clean-first quiesce request with a window active and no dirty
-  line in the cache (window lines installed clean) is accepted without a deny, where the
-  lockdown chapter says the request is denied (no line is lost).
+- A refetch that replays after a stale tag read, still holding its way, locks its line from
+  its replay entry but not its set until its next pass: a lookup of another line of the set
+  in that window may choose the refetch's line as a victim, and a partial write's refetch
+  has set that line's dirty bit at its own T4, so the line would be written back with its
+  uncorrectable word poisoned over memory's good data (bank chapter, Limitations; no test).
+- A refetch that meets a lock while an L1 may hold its line keeps its way (written back
+  clean) without a snoop and is marked as having caused one (`rqw_snp`), which the snoop
+  filter's filtered-lookup count and the next pass's dirty-way rule read (no test).
 
 Known issues of the snoop filter and the exclusive monitor, found by reasoning (bank chapter
 and snoop filter chapter, Bank implementation):
@@ -678,9 +666,9 @@ Fixed in this release and found by its tests:
   the AR channel since the period start the first line may come later. The test now accepts a
   late first line only in that case; every other check is unchanged.
 
-Release 1.0 is not declared: the release checks below are not all passed, and three
-blocking issues above are open (the partial WriteBack's lost data, the refetched exclusive
-write that counts as armed, and the livelock of a FIXED read over an uncorrectable word).
+Release 1.0 is not declared: the release checks below are not all passed, and two
+blocking issues above are open (the partial WriteBack's lost data and the refetched
+exclusive write that counts as armed).
 
 Targets and sign-off not met or not measured:
 
@@ -688,7 +676,7 @@ Targets and sign-off not met or not measured:
   and 60,000 for a unit laid out on its own): missed. The previous release's two attempts
   reached 233,580 (best) and 251,732; the storage rule of this release takes the smallest
   configuration to 458,666 cells (Synthesis). Every part of the bank is under 60,000 (the
-  largest, the MSHR file, 33,372), but 35,093 cells of the bank's own logic on this tree
+  largest, the MSHR file, 33,372), but 35,019 cells of the bank's own logic on this tree
   (write data buffer, replay queue, input queues, snoop unit, maintenance step unit; the
   event outputs are a part since this tree) belong to no part, so the bank is laid out whole; the
   prefetcher is 66,531 cells, 6,531 over, its delta table holding 4,554 of its 10,770 flops.
@@ -703,9 +691,9 @@ Targets and sign-off not met or not measured:
   tag pipeline (fails setup after synthesis; below) and the prefetcher (not laid out: about
   18 GB); not laid out on this tree: the MSHR file, the request crossbar (its runs on this
   tree were stopped in detailed routing) and the rest of the bank's own logic, which belongs
-  to no part (35,093 cells on this tree). The event outputs meet timing on their own, at the
+  to no part (35,019 cells on this tree). The event outputs meet timing on their own, at the
   constraints' port delays, but in the bank the tag pipeline's T4 outputs reach their
-  dirty-line count without a register (-613.2 ps after the bank's synthesis; below).
+  dirty-line count without a register (-790.1 ps after the bank's synthesis; below).
   `make gls` passes on the
   synthesized netlist of the smallest configuration (`GLS_STAGE=synth`, the previous
   release's tree), not on a routed one.
@@ -723,7 +711,7 @@ Targets and sign-off not met or not measured:
   masks, way enables, locked ways, snoop enables), the MSHR lookup, the victim buffer's CAM,
   the atomics and snoop unit's locked ways and the replay lookup, and its T4 outputs (dirty
   count, exclusive monitor, snoop allocation, D1 operation) leave it without a register. So
-  the tag pipeline misses setup: -1,040.6 ps at the slow corner and -88.4 ps at the fast one
+  the tag pipeline misses setup: -978.8 ps at the slow corner and -58.5 ps at the fast one
   after synthesis on this tree (`make synth-unit UNIT=tag_pipe`; previous release's layout
   -283.7 ps). Two attempts: the previous release's layout, and on this tree a boundary
   rework with no cycle change (the D1 register moved into the tag pipeline; T4 given
