@@ -39,3 +39,8 @@ $(eval $(call dvtop_pair,refetch_race,+test=refetch_race))
 # 2 beats and two single-beat reads of the held line, and reads of it and of a second line of
 # its set, each over an uncorrectable word.
 $(eval $(call dvtop_pair,refetch_probe,+test=refetch_probe))
+
+# Three refetches of one set queued together behind a burst of reads, two of them of lines L1 0
+# holds, with read misses of other sets whose fills reach T1 meanwhile; twelve attempts with the
+# reads issued 5 cycles later each time.
+$(eval $(call dvtop_pair,refetch_probe2,+test=refetch_probe2))

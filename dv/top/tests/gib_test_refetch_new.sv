@@ -17,6 +17,7 @@
 `include "dv/top/tests/gib_test_refetch_fixed_ue.sv"
 `include "dv/top/tests/gib_test_refetch_race.sv"
 `include "dv/top/tests/gib_test_refetch_probe.sv"
+`include "dv/top/tests/gib_test_refetch_probe2.sv"
 
 function automatic gib_test_base new_refetch_test(string name, gib_tb_env env);
   case (name)
@@ -64,6 +65,11 @@ function automatic gib_test_base new_refetch_test(string name, gib_tb_env env);
       gib_test_refetch_probe t_refetch_probe;
       t_refetch_probe = new(env);
       return t_refetch_probe;
+    end
+    "refetch_probe2": begin
+      gib_test_refetch_probe2 t_refetch_probe2;
+      t_refetch_probe2 = new(env);
+      return t_refetch_probe2;
     end
     default: return null;
   endcase
