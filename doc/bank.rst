@@ -228,11 +228,12 @@ AtomicCompare (``SRC_ATDIRTY``, Atomic write slot above); otherwise a fill from 
 file's fill queue, a snoop entry's update pass, a ready replay entry, the scrub queue (a
 rewrite, or a refetch), a maintenance step pass, a new demand request, a prefetch. Nothing
 is taken while the tag sweep runs (``init_busy``) or in a tag write bubble. The replays
-outrank the scrub queue; a refetch still enters, since no replay ready at once waits on it
-(a request that meets a refetch's set or line lock waits for a refetch at T4 or a freed
-locking entry, ``WAIT_REFETCH``, Replay queue), and the other replays come back ready only
-while causes that do not depend on the refetch last (:doc:`ordering`, Pipeline input
-priority).
+outrank the scrub queue; a refetch still enters: a request that meets a refetch's set or
+line lock waits (``WAIT_REFETCH``, Replay queue) for a refetch from the scrub queue at T4
+or a freed locking entry, so each wake-up of such waits follows a scrub queue pop or an
+entry's free and makes each waiting entry ready once, and the other replays come back
+ready only while causes last that do not depend on the refetch (:doc:`ordering`, Pipeline
+input priority).
 
 **Admission.** A new request or a prefetch enters only while the replay queue has more
 free entries than the operations in flight that may still need one (:doc:`ordering`,
@@ -301,11 +302,14 @@ pending MSHR):
        T4 frees a locking entry (``WAIT_REFETCH``), since the pass must not use the line
        before the refetch has invalidated it; if the line is also locked by an atomic, the
        replay waits for that lock instead (``WAIT_LOCK``, next row). Between two refetches
-       of a set the one ahead goes first: a refetch in T3 is not locked by one behind it in
-       T2, but it allocates nothing in that pass (that one's line may be dirty by its write's
-       own T4, so it must not become a victim): it invalidates its way and waits
-       (``WAIT_REFETCH``) unless an L1 may hold its line, in which case it goes on to its
-       back-invalidation (a snoop decision allocates no way).
+       of a set: a refetch in T3 is not locked by a refetch of its set in T2, behind it, but
+       it allocates nothing in that pass (that one's line may be dirty by its write's own
+       T4 and must not become a victim). Unless an L1 may hold its line it replays
+       (``WAIT_REFETCH``; at T4 it invalidates its way as any refetch does, unless its tag
+       read was stale); if an L1 may hold it, it goes on down this table, where each row
+       it can reach (a victim entry, a timed-out snoop, a snoop entry of the line, its
+       back-invalidation) allocates no way. It is still locked by the scrub queue's younger
+       refetches of its set and by a refetch of its set in T4.
    * - the line is locked by an atomic (a lock entry, or a fetched line waiting for its
        atomic)
      - replay until that lock is released (``WAIT_LOCK`` on the lock's identifier,
@@ -441,9 +445,9 @@ with its wait condition:
      - at once (same-set hazard: a stale tag read; no free lock entry for an atomic, a
        guard never taken: retry).
    * - ``WAIT_REFETCH``
-     - from the cycle of the entry's T3 on, a refetch passes T4 or T4 frees an entry that
-       locks its line (where a refetch's set or line lock met at T3 ends or changes; see
-       below).
+     - from the cycle of the entry's T3 on, a refetch from the scrub queue passes T4 or T4
+       frees an entry that locks a line, in any set (where a refetch lock met at T3 ends or
+       changes; the entry checks its locks again at T3; see below).
    * - ``WAIT_LOCK``
      - line lock ``wait_idx`` of the atomics unit (a lock entry, or a line fetched for an
        atomic) is released, in this or the previous cycle, or is not held.
@@ -466,15 +470,16 @@ with its wait condition:
 The previous cycle's release pulses are kept, since a T3 check may have seen an MSHR,
 victim entry or lock valid one cycle before the T4 write. Each entry holds its own wait
 index and compares it with the release vectors (MSHR, victim entry, lock identifier): no
-entry is searched for. ``WAIT_REFETCH`` has no index: the set lock that a refetch holds
-from its scrub queue entry through its T2 to its T4 ends at its T4 (it ends there, or the
-refetch replays and holds a line lock from its entry, locking the set again from each later
-pass's T2 to its T4 while it stays a refetch), and a line lock ends when T4 frees the
-locking entry; so every entry waiting on this kind becomes ready at each such event and
-checks its locks again at T3, where a lock that came back turns it away again. A new entry
-is woken only by an event of the cycle before its write (its T3 saw the lock then); the
-event of the write cycle is its own pass, which ends no lock it met, so a turned-away entry
-never wakes itself. ``WAIT_MSHR_ANY`` and ``WAIT_FILL`` also
+entry is searched for. ``WAIT_REFETCH`` has no index and wakes every entry waiting on it:
+the set lock that a refetch holds from its scrub queue entry through its T2 to its T4 ends
+at that T4, where the refetch goes ahead or replays with a new entry that locks its line;
+every lock of a refetch that replayed (its line lock, and the set lock from each later
+pass's T2 to its T4 while it stays a refetch) ends when T4 frees that entry. Passes of
+replayed refetches are no events, so refetches that are turned away again and again wake
+no one; each event follows a scrub queue pop or an entry's free. An entry written at T4
+is woken by an event of the cycle before its write (its T3 saw the lock then; the event may
+be of another set, and the entry then meets its lock again at its next T3); the event of
+the write cycle is its own pass (the only one at T4), which ends no lock it met. ``WAIT_MSHR_ANY`` and ``WAIT_FILL`` also
 clear when a fill enters T1: its MSHR is released at its T4, three cycles later, and a
 request woken then re-enters T1 at the earliest in the next cycle, so it reaches T4 just
 after the release instead of about five cycles later (the MSHR's idle time between release
@@ -593,7 +598,7 @@ and reports, per word, correctable and uncorrectable. D2 then:
   already set the dirty bit, so the refetch invalidates its way whether clean or dirty
   (and takes the line off the dirty count), then misses, allocates an MSHR and merges its
   bytes into the slot; the fill installs the fetched line with the write merged and
-  answers the write. From D2 until the refetch leaves T4 the set is locked: a lookup in it
+  answers the write. From D2 until the refetch's first T4 the set is locked: a lookup in it
   replays, so no other request sees or dirties the line, or evicts it as a dirty victim,
   meanwhile (a refetch is rare, so the set lock costs nothing measurable). A refetch that
   replays at its T4 (for any cause: no free MSHR, victim entry or allowed way, a bandwidth
@@ -1146,7 +1151,16 @@ Limitations
 
 - A refetch waiting in the replay queue locks its line, not its set: a lookup of another
   line of the set may evict the line of a stale refetch (not yet invalidated) as a victim.
-  A lookup of the locked line waits (``WAIT_REFETCH``) while the refetch waits.
+  A partial write's or an atomic's refetch has set that line's dirty bit at its own T4, so
+  the line then goes to memory as a dirty victim with its uncorrectable word poisoned, over
+  memory's good copy. A lookup of the locked line waits (``WAIT_REFETCH``) while the
+  refetch waits.
+- A read's refetch whose line a later partial write's own T4 made dirty (that write then
+  found the same uncorrectable word and is a refetch too) takes no way at T2 (a refetch
+  invalidates a dirty way only if it carries write data): if it is turned away, it comes
+  back as a new request without having invalidated anything, and if it reaches the line
+  before the write's refetch has invalidated it (that refetch stale or turned away in
+  turn), it hits the line and its read is answered SLVERR for a word memory holds good.
 - A refetch invalidation of a write's line and a dirty victim eviction in one pass
   decrement the dirty-line count once: the count may stay one high (``pwr.clean`` low),
   never low.

@@ -252,22 +252,25 @@ ports), an atomic's line lock (released by the atomics unit in its own stages), 
 partition's bandwidth (a timer), a snoop entry (its update pass comes before the
 replays), an older entry of its line (a replay itself) or a refetch (the scrub queue,
 below the replays, or a refetch's entry in the replay queue). A request that meets a
-refetch's set or line lock does not come back at once: it waits until a refetch passes T4
-or T4 frees a locking entry (``WAIT_REFETCH``), where a lock it met ends or changes, and
-wakes on its own pass never. The replays that do come back ready at once, or soon, do so
-only while causes last that do not depend on a refetch: a stale tag read (until the older
-pass leaves D2), full response buffers (until the ports drain them), every allowed way
-reserved by a snoop entry or an atomic with no MSHR valid (until that entry or atomic
-ends), the guards and cache-as-RAM zero-fill passes (one pass). So while a refetch waits in
-the scrub queue, or its locking entry waits behind older entries, the ready replays run
-dry once those causes end, and the refetch enters. Between refetches: a refetch is stopped
-by the scrub queue's younger refetches of its set (they wait for T1 only), by a refetch in
-T4 of its set (ahead of it; it passes T4), and by older locking entries of its line (which
-are stopped only by older ones, the scrub queue or a refetch in T4); a refetch in T2 of
-its set, behind it, does not stop it (it allocates nothing in that pass, :doc:`bank`, T3
-table). A refetch that is stopped and does not stay a refetch (its tag read was not stale
-and no L1 may hold its line) has invalidated its way and is an ordinary request from then
-on. So of the refetches of a set the one furthest ahead always makes progress.
+refetch's set or line lock does not come back at once: it waits (``WAIT_REFETCH``) for a
+refetch from the scrub queue at T4 or for T4 freeing a locking entry, the points where the
+locks it can meet end or change. Each such event follows a scrub queue pop or an entry's
+free, so it makes each waiting entry ready once and waiting entries cannot keep waking each
+other (an entry may be woken by an event of another set; it then waits again at its next
+T3). The replays that do come back ready at once, or soon, do so only while causes last
+that do not depend on a refetch: a stale tag read (until the older pass leaves D2), full
+response buffers (until the ports drain them), every allowed way reserved by a snoop entry
+or an atomic with no MSHR valid (until that entry or atomic ends), the guards and
+cache-as-RAM zero-fill passes (one pass). So while a refetch waits in the scrub queue the
+ready replays run dry once those causes end and the refetch enters; the scrub queue's
+refetches wait for nothing else. A refetch's entry in the replay queue, and the requests
+behind its locks, follow: an entry waiting on ``WAIT_REFETCH`` waits for the scrub queue
+or for an entry's free; a locking entry is stopped by older locking entries of its line
+only, not younger ones, besides the ordinary causes; a refetch in T3 is stopped by a
+refetch of its set in T4 (ahead of it, passing T4 that cycle), not by one in T2 behind it
+(it then allocates nothing in that pass and, unless an L1 may hold its line, replays,
+:doc:`bank`, T3 table). No two entries therefore wait on each other, and of the refetches
+of a set the one furthest ahead in the pipeline is never stopped by the others there.
 
 Merging into an MSHR
 --------------------

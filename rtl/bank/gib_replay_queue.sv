@@ -83,7 +83,8 @@ module gib_replay_queue #(
     input  logic                [        gib_pkg::MAX_SNP-1:0] snp_wake,
     input  logic                [        gib_pkg::MAX_SNP-1:0] snp_held,
     input  logic                                               snp_avail,
-    // A refetch is at T4 (its set lock ends there, or moves to its entry as a line lock)
+    // A refetch from the scrub queue is at T4 (its set lock ends there, or moves to its new
+    // entry as a line lock)
     input  logic                                               rf_t4,
     // Entry a write without an entry takes (the trigger index of a snoop)
     output logic                [  gib_bank_pkg::RQ_IDX_W-1:0] new_entry,
@@ -177,14 +178,16 @@ module gib_replay_queue #(
     if (mshr_fail) mshr_fail_resp_q <= mshr_fail_resp;
   end
 
-  // A refetch lock met at T3 ends or changes only at T4: a refetch's set lock (scrub queue,
-  // then T2 to T4) at the refetch's T4 (a refetch that replays holds a line lock from then,
-  // and locks the set again from each later pass's T2 to its T4), an entry's line lock when
-  // T4 frees the entry. A request turned away by such a lock waits for the next of these
-  // events (WAIT_REFETCH) instead of re-entering T1 at once. Its entry is written at its own
-  // T4, one cycle after the T3 check: an event of the cycle before (kept in rf_ev_q) may have
-  // ended the lock it saw; an event of the write cycle is the writer's own pass, which ends no
-  // lock it saw, so it never wakes the writer.
+  // Wake-up events of WAIT_REFETCH: a refetch from the scrub queue at T4 (rf_t4: the set lock
+  // it held from its scrub queue entry to its T4 ends; if it replays, its new entry locks its
+  // line) and T4 freeing a line-locking entry (every lock of a refetch that replayed ends
+  // then; while it stays a refetch it also locks its set from each pass's T2 to its T4, and a
+  // request turned away by that waits for the free). A request turned away by a refetch lock
+  // waits for the next event instead of re-entering T1 at once. Each event follows a scrub
+  // queue pop or an entry's free, so waiting entries never keep waking each other. An entry
+  // is written at its own T4, one cycle after its T3 check: an event of the cycle before
+  // (rf_ev_q) may have ended the lock it saw; an event of the write cycle is the writer's own
+  // pass (the only one at T4), which ends no lock it saw, so it is left out.
   always_comb begin
     rf_ev = rf_t4 || (free_valid && lock_q[free_e]);
   end

@@ -156,7 +156,8 @@ module gib_tag_pipe #(
     output logic rql_excl_valid,
     output logic [gib_bank_pkg::RQ_IDX_W-1:0] rql_excl_idx,
     input logic rql_hit,
-    // A refetch is at T4: the requests its set lock turned away may try again (replay queue)
+    // A refetch from the scrub queue is at T4: the requests its set lock turned away may try
+    // again (replay queue)
     output logic rf_t4,
     // Atomics and exclusives unit: T1 hold, T3 queries and lock set, T4 victim exclusion,
     // lock cancel, atomic fetch and monitor update
@@ -911,7 +912,12 @@ module gib_tag_pipe #(
   assign lock_set = s3_q.set;
   assign rf_behind3 = rf_t2_set3 && s3_q.src == SRC_REFETCH;
   assign lock3 = sc_lock_hit || rql_hit || rf_t4_set3 || (rf_t2_set3 && s3_q.src != SRC_REFETCH);
-  assign rf_t4 = s4_q.valid && s4_q.src == SRC_REFETCH;
+  // A refetch from the scrub queue (no replay entry yet) at T4 ends the set lock it held from
+  // its scrub queue entry to its T4; a refetch replayed from the replay queue ends its locks
+  // when T4 frees its entry, which the replay queue sees itself. Refetches that replay and are
+  // turned away again therefore wake no one: no two waiting refetches can keep waking each
+  // other, so every wake-up follows a scrub queue pop or a freed entry.
+  assign rf_t4 = s4_q.valid && s4_q.src == SRC_REFETCH && !s4_q.has_entry;
 
   // The admission decision and the T4 outcome are observed by the bound checker and coverage
   logic unused;

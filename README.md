@@ -548,6 +548,11 @@ Found by reasoning on the dirty-line count and on the refetch locks:
   in that window may choose the refetch's line as a victim, and a partial write's refetch
   has set that line's dirty bit at its own T4, so the line would be written back with its
   uncorrectable word poisoned over memory's good data (bank chapter, Limitations; no test).
+- A read's refetch whose line a later partial write's own T4 made dirty (the write then met
+  the same uncorrectable word and is a refetch too) invalidates nothing (a refetch takes a
+  dirty way only if it carries write data); if it is turned away it comes back as a new
+  request and, reaching the line before the write's refetch has invalidated it, is answered
+  SLVERR for a word memory holds good (bank chapter, Limitations; found by review, no test).
 - A refetch that meets a lock while an L1 may hold its line keeps its way (written back
   clean) without a snoop and is marked as having caused one (`rqw_snp`), which the snoop
   filter's filtered-lookup count and the next pass's dirty-way rule read (no test).
