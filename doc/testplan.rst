@@ -1292,9 +1292,8 @@ eviction pressure (``top_snoop_backinv``) are the L1 model's tests
        line's uncorrectable word is served from a fresh copy), one memory read of the line,
        the uncorrectable log with its bank, way, word and line
      - premise: the error injector hits exactly one way
-     - fails in both (known failing): the FIXED read of 8 beats is never answered (no
-       memory read); in the main configuration the eight single-beat reads from six ports
-       neither; 2 and 4 beats pass
+     - passes in both (on the tree before the refetch-lock wait the FIXED read of 8 beats,
+       and in the main configuration the eight single-beat reads, were never answered)
    * - ``top_refetch_poison_ue``
      - ``dv/tests/mk/dvtop_refetch.mk``. Each case after a reset, ``SNP_CTRL`` = 1: L1 0
        stores into word 2 of a line (ReadUnique, UniqueDirty); a DMA ReadOnce of word 6 snoops
@@ -1311,8 +1310,8 @@ eviction pressure (``top_snoop_backinv``) are the L1 model's tests
        a whole-cache clean and memory against the golden image
      - premise: the L1 model's ``CDPOISON`` injection; the memory model keeps ``WUSER``
        poison per word and answers SLVERR on it (its flag cleared by the test)
-     - fails in both (known failing): the FIXED read of 8 beats and the eight single-beat
-       reads are never answered (no memory read); 2 and 4 beats pass
+     - passes in both (on the tree before the refetch-lock wait the FIXED read of 8 beats
+       and the eight single-beat reads were never answered, with no memory read)
    * - ``top_refetch_race``
      - ``dv/tests/mk/dvtop_refetch.mk``. Requests racing the refetch of a clean line with a
        two-bit error in word 2 (read whole by the DMA port first), each case on its own
@@ -1331,12 +1330,29 @@ eviction pressure (``top_snoop_backinv``) are the L1 model's tests
      - premise: the error injector hits exactly one way (the second line of a set: every way
        but the first line's offered); the misses reach memory and the reads are accepted
        before the first fill can arrive; no read answered when the clean starts
-     - fails in both (known failing), every failure a case never answered with no memory
-       read of its line. Main configuration (seed 1): two lines, the MSHR case and the clean
-       (BUSY after 4,000 cycles; also after 100,000 with ``+case_limit``) fail, the write
-       case passes. Smallest (seed 2): the MSHR case fails (its misses answered), the others
-       pass. Which cases hang depends on timing: seeds 1 to 10 hang the write case in 6 of
-       10 runs in the main configuration, the two-line case in 9 of 10 in the smallest
+     - passes in both. On the tree before the refetch-lock wait every failure was a case
+       never answered with no memory read of its line: main configuration (seed 1) the two
+       lines, the MSHR case and the clean (BUSY after 4,000 cycles; also after 100,000 with
+       ``+case_limit``); smallest (seed 2) the MSHR case
+   * - ``top_refetch_probe``
+     - ``dv/tests/mk/dvtop_refetch.mk``. Two refetches of one set close together, one of
+       them of a line L1 0 holds (an uncorrectable word injected into the cache's clean
+       copy): a FIXED read of 2 beats of the held line from the DMA port, two single-beat
+       reads of it, and reads of the held line and of a second uncorrectable line of its
+       set; every read answered within 20,000 cycles with every beat OKAY and memory's bytes
+     - premise: the error injector hits exactly one way per line (the second line's way
+       skipped for the first)
+     - passes in both (before the ordering between refetches of a set, the FIXED read and,
+       in the main configuration, the two-line case were never answered: a stale refetch
+       and one keeping the held way turned each other away at every pass)
+   * - ``top_refetch_probe2``
+     - ``dv/tests/mk/dvtop_refetch.mk``. Three refetches of one set queued together behind
+       a burst of reads, two of lines L1 0 holds, with misses to other lines in the
+       background; twelve timing offsets per configuration, each after a reset: every read
+       answered within the bound with memory's bytes
+     - premise: the error injector hits one way per line (three ways of the set)
+     - passes in both (a probe of waiting refetches waking each other; the case was not
+       reached on the tree before the wake-up rule either)
    * - ``top_refetch_excl_armed``
      - ``dv/tests/mk/dvtop_refetch.mk``, main configuration (a port without an L1 is not
        coherent in the smallest, so its exclusives snoop). L1 1 holds a line UniqueDirty
