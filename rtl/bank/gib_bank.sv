@@ -218,6 +218,7 @@ module gib_bank #(
   logic       [                RQ_IDX_W-1:0]                  rql_excl_idx;
   logic                                                       rql_hit;
   logic                                                       rf_t4;
+  logic                                                       rql_own;
   logic                                                       rqf_valid;
   logic       [                RQ_IDX_W-1:0]                  rqf_idx;
   logic       [             LINE_ADDR_W-1:0]                  rqc_line;
@@ -505,6 +506,7 @@ module gib_bank #(
       .lk_excl_valid (rql_excl_valid),
       .lk_excl_idx   (rql_excl_idx),
       .lk_hit        (rql_hit),
+      .lk_own        (rql_own),
       .out_valid     (rq_valid),
       .out_ready     (rq_pop),
       .out_idx       (rq_idx),
@@ -663,6 +665,7 @@ module gib_bank #(
       .rql_excl_valid   (rql_excl_valid),
       .rql_excl_idx     (rql_excl_idx),
       .rql_hit          (rql_hit),
+      .rql_own          (rql_own),
       .rf_t4            (rf_t4),
       .at_t1_hold       (at_t1_hold),
       .at_dw_valid      (at_dw_valid),

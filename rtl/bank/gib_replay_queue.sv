@@ -53,6 +53,8 @@ module gib_replay_queue #(
     input  logic                                               lk_excl_valid,
     input  logic                [  gib_bank_pkg::RQ_IDX_W-1:0] lk_excl_idx,
     output logic                                               lk_hit,
+    // The request looked up holds a line-locking entry itself (a refetch that replayed)
+    output logic                                               lk_own,
     // Re-entry into T1
     output logic                                               out_valid,
     input  logic                                               out_ready,
@@ -233,6 +235,7 @@ module gib_replay_queue #(
   endfunction
 
   assign lk_self  = lk_excl_valid && lock_q[lk_excl_idx[IdxW-1:0]];
+  assign lk_own   = lk_self;
   assign lk_older = older_q[lk_excl_idx[IdxW-1:0]];
 
   always_comb begin

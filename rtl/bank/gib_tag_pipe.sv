@@ -156,6 +156,7 @@ module gib_tag_pipe #(
     output logic rql_excl_valid,
     output logic [gib_bank_pkg::RQ_IDX_W-1:0] rql_excl_idx,
     input logic rql_hit,
+    input logic rql_own,  // the T3 op holds a line-locking entry itself
     // A refetch from the scrub queue is at T4: the requests its set lock turned away may try
     // again (replay queue)
     output logic rf_t4,
@@ -309,6 +310,8 @@ module gib_tag_pipe #(
   logic                   rf_t2_set3;  // a refetch in T2 of the T3 set (behind the T3 op)
   logic                   rf_t4_set3;  // a refetch in T4 of the T3 set (ahead of the T3 op)
   logic                   rf_behind3;  // the T3 op is a refetch with another of its set in T2
+  logic                   rf_t2_line3;  // the refetch in T2 is of the T3 line
+  logic                   rf_t4_line3;  // the refetch in T4 is of the T3 line
   // Way lockdown: window check results (gib_lock_check)
   logic                   car3;
   logic                   lfill3;
@@ -894,6 +897,8 @@ module gib_tag_pipe #(
   // line, leaving out the op's own entry, so that the refetch itself is not stopped by it
   assign rf_t2_set3 = s2_q.valid && s2_q.src == SRC_REFETCH && s2_q.set == s3_q.set;
   assign rf_t4_set3 = s4_q.valid && s4_q.src == SRC_REFETCH && s4_q.set == s3_q.set;
+  assign rf_t2_line3 = s2_q.req.line_addr == s3_q.req.line_addr;
+  assign rf_t4_line3 = s4_q.req.line_addr == s3_q.req.line_addr;
   assign rql_line = s3_q.req.line_addr;
   assign rql_excl_valid = s3_q.has_entry;
   assign rql_excl_idx = s3_q.rq_idx;
@@ -907,11 +912,16 @@ module gib_tag_pipe #(
   // is freed. Between two refetches of a set the one ahead goes first: a refetch in T3 is not
   // turned away by one behind it in T2 (else two refetches that each stay refetches, a stale
   // one and one keeping a way an L1 holds, would turn each other away at every pass); it acts
-  // on its own way but allocates nothing while that one's line may still be dirty by its
-  // write's own T4 (rf_behind3: it replays unless it snoops first)
+  // on its own way but allocates nothing while that one's line, another line of the set, may
+  // still be dirty by its write's own T4 (rf_behind3: it replays unless it snoops first).
+  // Among the requests of one line that hold line-locking entries the line locks' age order
+  // alone decides (rql_hit), so a refetch of that line in T2 or T4 does not lock them: an
+  // older entry would otherwise wait for that refetch's free while the refetch waits behind
+  // its line lock
   assign lock_set = s3_q.set;
-  assign rf_behind3 = rf_t2_set3 && s3_q.src == SRC_REFETCH;
-  assign lock3 = sc_lock_hit || rql_hit || rf_t4_set3 || (rf_t2_set3 && s3_q.src != SRC_REFETCH);
+  assign rf_behind3 = rf_t2_set3 && !rf_t2_line3 && s3_q.src == SRC_REFETCH;
+  assign lock3 = sc_lock_hit || rql_hit || (rf_t4_set3 && !(rql_own && rf_t4_line3)) ||
+      (rf_t2_set3 && s3_q.src != SRC_REFETCH && !(rql_own && rf_t2_line3));
   // A refetch from the scrub queue (no replay entry yet) at T4 ends the set lock it held from
   // its scrub queue entry to its T4; a refetch replayed from the replay queue ends its locks
   // when T4 frees its entry, which the replay queue sees itself. Refetches that replay and are
