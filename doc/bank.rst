@@ -301,10 +301,13 @@ pending MSHR):
        of a refetch, with or without a stale tag read, waits until a refetch passes T4 or
        T4 frees a locking entry (``WAIT_REFETCH``), since the pass must not use the line
        before the refetch has invalidated it; if the line is also locked by an atomic, the
-       replay waits for that lock instead (``WAIT_LOCK``, next row). Between two refetches
+       replay waits for that lock instead (``WAIT_LOCK``, next row). A refetch in T2 or T4
+       does not lock a request of its own line that holds a line-locking entry (a refetch
+       that replayed): among those the line locks' age order decides. Between two refetches
        of a set: a refetch in T3 is not locked by a refetch of its set in T2, behind it, but
-       it allocates nothing in that pass (that one's line may be dirty by its write's own
-       T4 and must not become a victim). Unless an L1 may hold its line it replays
+       if that one is of another line it allocates nothing in that pass (that line may be
+       dirty by its write's own T4 and must not become a victim). Unless an L1 may hold its
+       line it then replays
        (``WAIT_REFETCH``; at T4 it invalidates its way as any refetch does, unless its tag
        read was stale); if an L1 may hold it, it goes on down this table, where each row
        it can reach (a victim entry, a timed-out snoop, a snoop entry of the line, its
@@ -474,9 +477,12 @@ entry is searched for. ``WAIT_REFETCH`` has no index and wakes every entry waiti
 the set lock that a refetch holds from its scrub queue entry through its T2 to its T4 ends
 at that T4, where the refetch goes ahead or replays with a new entry that locks its line;
 every lock of a refetch that replayed (its line lock, and the set lock from each later
-pass's T2 to its T4 while it stays a refetch) ends when T4 frees that entry. Passes of
-replayed refetches are no events, so refetches that are turned away again and again wake
-no one; each event follows a scrub queue pop or an entry's free. An entry written at T4
+pass's T2 to its T4 while it stays a refetch) ends when T4 frees that entry, so a request
+that met a replayed refetch in T2 or T4 waits for that free. Passes of replayed refetches
+are no events, so refetches that are turned away again and again wake no one; each event
+follows a scrub queue pop or an entry's free. No request waits for the free of an entry
+that waits for it in turn: a replayed refetch waits behind the line lock of an older
+entry of its line only, and that entry is not locked by the refetch (above). An entry written at T4
 is woken by an event of the cycle before its write (its T3 saw the lock then; the event may
 be of another set, and the entry then meets its lock again at its next T3); the event of
 the write cycle is its own pass (the only one at T4), which ends no lock it met. ``WAIT_MSHR_ANY`` and ``WAIT_FILL`` also

@@ -268,9 +268,11 @@ behind its locks, follow: an entry waiting on ``WAIT_REFETCH`` waits for the scr
 or for an entry's free; a locking entry is stopped by older locking entries of its line
 only, not younger ones, besides the ordinary causes; a refetch in T3 is stopped by a
 refetch of its set in T4 (ahead of it, passing T4 that cycle), not by one in T2 behind it
-(it then allocates nothing in that pass and, unless an L1 may hold its line, replays,
-:doc:`bank`, T3 table). No two entries therefore wait on each other, and of the refetches
-of a set the one furthest ahead in the pipeline is never stopped by the others there.
+(if that one is of another line it then allocates nothing in that pass and, unless an L1
+may hold its line, replays, :doc:`bank`, T3 table); a request holding a line-locking entry
+is not locked by a refetch of its own line in T2 or T4 (if that refetch holds an older
+entry, its line lock stops the request instead). No two entries therefore wait on each other, and of the refetches of a set the
+one furthest ahead in the pipeline is never stopped by the others there.
 
 Merging into an MSHR
 --------------------
