@@ -297,22 +297,24 @@ pending MSHR):
    * - an older pass to the same set in T4, D1 or D2 writes tags or data (``sset``), or
        the set is locked (a refetch in the set waits in the scrub queue or is in T2 or
        T4), or the line is locked (a refetch of the line waits in the replay queue)
-     - replay: a stale tag read alone retries at once (``WAIT_NONE``); a set or line lock
-       of a refetch, with or without a stale tag read, waits until a refetch passes T4 or
-       T4 frees a locking entry (``WAIT_REFETCH``), since the pass must not use the line
-       before the refetch has invalidated it; if the line is also locked by an atomic, the
-       replay waits for that lock instead (``WAIT_LOCK``, next row). A refetch in T2 or T4
-       does not lock a request of its own line that holds a line-locking entry (a refetch
-       that replayed): among those the line locks' age order decides. Between two refetches
-       of a set: a refetch in T3 is not locked by a refetch of its set in T2, behind it, but
-       if that one is of another line it allocates nothing in that pass (that line may be
-       dirty by its write's own T4 and must not become a victim). Unless an L1 may hold its
-       line it then replays
-       (``WAIT_REFETCH``; at T4 it invalidates its way as any refetch does, unless its tag
-       read was stale); if an L1 may hold it, it goes on down this table, where each row
-       it can reach (a victim entry, a timed-out snoop, a snoop entry of the line, its
-       back-invalidation) allocates no way. It is still locked by the scrub queue's younger
-       refetches of its set and by a refetch of its set in T4.
+     - replay: a stale tag read alone retries at once (``WAIT_NONE``); a set or line lock of
+       a refetch, with or without a stale tag read, waits until a refetch from the scrub
+       queue passes T4 or T4 frees a locking entry (``WAIT_REFETCH``), since the pass must
+       not use the line before the refetch has invalidated it; if the line is also locked by
+       an atomic, the replay waits for that lock instead (``WAIT_LOCK``, next row). A
+       refetch in T2 or T4 does not lock a request of its own line that holds a line-locking
+       entry (a refetch that replayed): among those the line locks' age order decides.
+       Between two refetches of a set: a refetch in T3 is not locked by a refetch of its set
+       in T2, behind it, but if that one is of another line it allocates nothing in that
+       pass (that line may be dirty by its write's own T4 and must not become a victim).
+       Unless an L1 may hold its line it then replays, ready at once (``WAIT_NONE``): at T4
+       it invalidates its way as any refetch does, unless its tag read was stale, and comes
+       back as an ordinary request, which the other refetch's locks hold like any (waiting
+       for that refetch instead would deadlock, since that one, behind it, is locked by it
+       at T4); if an L1 may hold it, it goes on down this table, where each row it can reach
+       (a victim entry, a timed-out snoop, a snoop entry of the line, its back-invalidation)
+       allocates no way. It is still locked by the scrub queue's younger refetches of its
+       set and by a refetch of its set in T4.
    * - the line is locked by an atomic (a lock entry, or a fetched line waiting for its
        atomic)
      - replay until that lock is released (``WAIT_LOCK`` on the lock's identifier,

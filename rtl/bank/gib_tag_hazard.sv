@@ -464,15 +464,18 @@ module gib_tag_hazard #(
         // A prefetch never replays: any hazard drops it. A line locked by the atomics unit
         // waits for that lock's release (at most the atomic's six cycles from T3 to A3, or
         // until a fetched line's atomic has executed), also behind a stale tag read or a
-        // refetch's lock, which the re-entry checks again. A refetch's set or line lock, and a
-        // refetch that may not allocate, wait for the next refetch at T4 or freed locking
-        // entry (the lock met here ends or changes only there): a replay ready at once would
-        // keep the scrub queue, below the replays at T1, or the younger locking entry, behind
-        // the older replays, out for ever. Only a stale tag read (the older pass leaves D2
-        // within three cycles) retries at once.
+        // refetch's lock, which the re-entry checks again. A refetch's set or line lock waits
+        // for the next refetch from the scrub queue at T4 or freed locking entry (the lock
+        // met here ends or changes only there): a replay ready at once would keep the scrub
+        // queue, below the replays at T1, or the younger locking entry, behind the older
+        // replays, out for ever. A stale tag read (the older pass leaves D2 within three
+        // cycles) retries at once, and so does a refetch that may not allocate: it has
+        // invalidated its way at its T4 unless its read was stale, and comes back as an
+        // ordinary request that the other refetch's locks hold like any (waiting for that
+        // refetch instead would deadlock: that one, behind it, is locked by it at T4).
         if (is_pf) d.act = ACT_DROP;
         else if (at_lk_hit) d = op_replay(d, WAIT_LOCK, at_lk_id);
-        else if (lock_hit || rf_nalloc) d = op_replay(d, WAIT_REFETCH, '0);
+        else if (lock_hit) d = op_replay(d, WAIT_REFETCH, '0);
         else d = op_replay(d, WAIT_NONE, '0);
       end else if (is_exw && (!mx_armed || (|inv_ways)) && s3_op.src != SRC_REFETCH) begin
         // Not armed: answered OKAY, nothing written, monitor unchanged. A refetch was armed
