@@ -2,49 +2,66 @@
 // instance.
 //
 // Checks: admission: a new request or a prefetch enters T1 only while the replay queue's free
-//   entries exceed the operations in flight that may still need one: lookups without an entry
-//   in T2-T4 (counted here from the T1 passes of the last three cycles, since every operation
-//   moves one stage a cycle), read hits and partial write hits in D1-D2 and the scrub queue's
-//   entries; T1 takes at most one source a cycle, only a valid one, and by priority (fill, if
-//   the fill response buffer has room, replay, scrub or refetch, new request, prefetch); a
-//   fill is taken only with room in the fill response buffer for it and the fills in T2-T4;
-//   T1 is idle during the tag sweep, in a cycle whose T4 operation writes tags and in an
-//   atomic's write slot (hold), except for an AtomicCompare's dirty step, which is taken in its
-//   write slot whenever offered; the tag RAMs are never read and written in one cycle; a way
-//   kept at T4 (one at most) is a refetch's, is not also invalidated, and the refetch that
-//   keeps it replays or is answered (it never misses while the way holds its line).
+//   entries exceed the operations in flight that may still need one (lookups without an entry
+//   in T2-T4, counted from the T1 passes of the last three cycles; read hits and partial write
+//   hits in D1-D2; the scrub queue's entries); T1 takes at most one valid source a cycle, by
+//   priority (fill with fill response room, replay, scrub or refetch, new request, prefetch);
+//   a fill needs room for itself and the fills in T2-T4; T1 is idle during the tag sweep, in a
+//   tag write cycle of T4 and in an atomic's write slot, but for an AtomicCompare's dirty step,
+//   always taken there; no tag RAM read and write in one cycle; a way kept at T4 (one at most)
+//   is a refetch's that replays or is answered, and is not also invalidated. Refetch locks
+//   (Bank chapter, T3 decisions; Ordering chapter, Pipeline input priority): a T3 lookup that
+//   meets a refetch's set or line lock replays on WAIT_REFETCH (WAIT_LOCK under an atomic's
+//   lock, WAIT_ENTRY behind an older entry of its line), a prefetch is dropped, and only such
+//   a lookup waits on WAIT_REFETCH; a refetch at the scrub queue's head enters T1 within a
+//   bound.
 // Latency, handshakes: observes only.
 module gib_tag_pipe_chk #(
     parameter string         CONFIG = "datacenter_nvme",
     parameter gib_pkg::cfg_t CFG    = gib_pkg::cfg_by_name(CONFIG)
 ) (
-    input logic                                         clk,
-    input logic                                         rst_n,
-    input logic                                         init_busy,
-    input logic                                         hold,
-    input logic                                         dw_valid,
-    input gib_bank_pkg::op_t                            t1,
-    input gib_bank_pkg::op_t                            s4,
-    input logic              [gib_bank_pkg::RQ_IDX_W:0] rq_free_count,
-    input logic              [                     1:0] post_rf,
-    input logic                                         fill_room,
-    input logic              [                     2:0] fr_free,
-    input logic              [                     3:0] sc_count,
-    input logic                                         fq_valid,
-    input logic                                         fq_pop,
-    input logic                                         rq_valid,
-    input logic                                         rq_pop,
-    input logic                                         sc_valid,
-    input logic                                         sc_pop,
-    input logic                                         nq_valid,
-    input logic                                         nq_pop,
-    input logic                                         pq_valid,
-    input logic                                         pq_pop,
-    input logic                                         ta_rd_en,
-    input logic              [        CFG.num_ways-1:0] ta_wr_en,
-    input logic              [        CFG.num_ways-1:0] keep4,
-    input logic              [        CFG.num_ways-1:0] inv4,
-    input logic                                         keep_rp
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input logic                                            init_busy,
+    input logic                                            hold,
+    input logic                                            dw_valid,
+    input gib_bank_pkg::op_t                               t1,
+    input gib_bank_pkg::op_t                               s4,
+    input logic                 [gib_bank_pkg::RQ_IDX_W:0] rq_free_count,
+    input logic                 [                     1:0] post_rf,
+    input logic                                            fill_room,
+    input logic                 [                     2:0] fr_free,
+    input logic                 [                     3:0] sc_count,
+    input logic                                            fq_valid,
+    input logic                                            fq_pop,
+    input logic                                            rq_valid,
+    input logic                                            rq_pop,
+    input logic                                            sc_valid,
+    input logic                                            sc_pop,
+    input logic                                            nq_valid,
+    input logic                                            nq_pop,
+    input logic                                            pq_valid,
+    input logic                                            pq_pop,
+    input logic                                            ta_rd_en,
+    input logic                 [        CFG.num_ways-1:0] ta_wr_en,
+    input logic                 [        CFG.num_ways-1:0] keep4,
+    input logic                 [        CFG.num_ways-1:0] inv4,
+    input logic                                            keep_rp,
+    // Operations in T2 and T3
+    input gib_bank_pkg::op_t                               s2,
+    input gib_bank_pkg::op_t                               s3,
+    // Scrub queue head: its kind, an atomic (taken only while T1 admits one), T1 admits one
+    input gib_bank_pkg::scrub_e                            sc_kind,
+    input logic                                            sc_atomic,
+    input logic                                            at_ok,
+    // T3 lock lookups: a refetch of the set in the scrub queue, a locking replay entry of the
+    // line, an atomic's lock on the line
+    input logic                                            sc_lock_hit,
+    input logic                                            rql_hit,
+    input logic                                            at_lk_hit,
+    // Replay queue write at T4 and its wait condition
+    input logic                                            rqw_valid,
+    input gib_bank_pkg::wait_e                             rqw_wait
 );
 
   import gib_bank_pkg::*;
@@ -140,6 +157,85 @@ module gib_tag_pipe_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) (keep4 != '0) |-> keep_ok)
   else $error("gib_tag_pipe_chk: kept way %b of a pass that is no refetch or that goes on", keep4);
 
+  // Refetch locks at T3: a refetch of the set in the scrub queue, in T2 or in T4 (set lock),
+  // or a replay entry of a refetch holding the line (line lock, looked up by the replay queue).
+  // The lookup replays at T4, one cycle later: T4 turns a replay only into WAIT_ENTRY, behind
+  // an older entry of the line (per-line order), and never a refetch's.
+  logic rf_set2;  // a refetch of the T3 set is in T2
+  logic rf_set4;  // or in T4
+  logic lookup3;  // a lookup in T3
+  logic rf_lock3;  // the T3 lookup meets a refetch lock
+  logic rf_lock4;  // the T4 operation met one at T3
+  logic at_lock4;  // and the line was locked by an atomic too
+  logic pf4;  // it is a prefetch
+  logic join4;  // it may be put behind an older entry of its line
+  logic rf_wait_ok;
+
+  assign rf_set2  = s2.valid && s2.src == SRC_REFETCH && s2.set == s3.set;
+  assign rf_set4  = s4.valid && s4.src == SRC_REFETCH && s4.set == s3.set;
+  assign lookup3  = s3.valid && src_is_lookup(s3.src);
+  assign rf_lock3 = lookup3 && (sc_lock_hit || rql_hit || rf_set2 || rf_set4);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rf_lock4 <= 1'b0;
+    end else begin
+      rf_lock4 <= rf_lock3;
+      at_lock4 <= at_lk_hit;
+      pf4      <= s3.req.op == gib_pkg::OP_PREFETCH;
+      join4    <= !s3.has_entry && s3.src != SRC_REFETCH;
+    end
+  end
+
+  assign rf_wait_ok = rqw_valid && (rqw_wait == (at_lock4 ? WAIT_LOCK : WAIT_REFETCH) ||
+      (join4 && rqw_wait == WAIT_ENTRY));
+
+  a_rf_lock_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) rf_lock4 |-> (pf4 ? !rqw_valid : rf_wait_ok))
+  else
+    $error(
+        "gib_tag_pipe_chk: lookup turned away by a refetch lock: replay %0b waiting on %s",
+        rqw_valid,
+        rqw_wait.name()
+    );
+
+  a_rf_wait_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rqw_valid && rqw_wait == WAIT_REFETCH) |-> (rf_lock4 && !at_lock4))
+  else $error("gib_tag_pipe_chk: WAIT_REFETCH written for a lookup that met no refetch lock");
+
+  // Progress of a refetch at the scrub queue's head (Ordering chapter, Why no source a replay
+  // waits on is starved). While it waits, T1 takes no maintenance step, new request or
+  // prefetch, so the replay queue gets no new entries beyond the lookups already in T2-T4;
+  // what T1 takes instead is a fill (at most one each two cycles, with its tag write bubble;
+  // at most the MSHRs pending plus one per allocation by a replay: about 2 x (16 + 20) in
+  // the main configuration), a snoop update pass, or a ready replay, which leaves after one
+  // pass for good or waiting on an event of its own. A replay made ready again by an event
+  // that wakes every waiter (an MSHR or response room) may pass once per such event before it
+  // goes on, so the replay passes stay below about replay depth x (replay depth + 2 x MSHRs),
+  // about 1,000 in the main configuration, at most two cycles each with a tag write bubble.
+  // The bound is about four times that sum. Only cycles in which T1 may take the refetch are
+  // counted: an atomic's waits while T1 admits no atomic (the atomics unit's own stages).
+  localparam int unsigned RfEnterBound = 8192;
+
+  int unsigned sc_rf_wait_q;  // cycles the refetch at the head could have entered T1
+  logic        sc_rf_head;
+
+  assign sc_rf_head = sc_valid && sc_kind == SCRUB_REFETCH;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !sc_rf_head || sc_pop) sc_rf_wait_q <= 0;
+    else if ((!sc_atomic || at_ok) && sc_rf_wait_q < RfEnterBound) sc_rf_wait_q <= sc_rf_wait_q + 1;
+  end
+
+  a_rf_enters :
+  assert property (@(posedge clk) disable iff (!rst_n) sc_rf_wait_q < RfEnterBound)
+  else
+    $error(
+        "gib_tag_pipe_chk: refetch at the scrub queue's head kept out of T1 for %0d cycles",
+        RfEnterBound
+    );
+
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {t1.valid, fq_pop, rq_pop, sc_pop, nq_pop, pq_pop, ta_rd_en, ta_wr_en, keep4}
@@ -177,5 +273,15 @@ bind gib_tag_pipe gib_tag_pipe_chk #(
     .ta_wr_en     (ta_wr_en),
     .keep4        (keep4_q),
     .inv4         (inv4_q),
-    .keep_rp      (s4_x.act == gib_bank_pkg::ACT_REPLAY || s4_x.act == gib_bank_pkg::ACT_RESP)
+    .keep_rp      (s4_x.act == gib_bank_pkg::ACT_REPLAY || s4_x.act == gib_bank_pkg::ACT_RESP),
+    .s2           (s2_q),
+    .s3           (s3_q),
+    .sc_kind      (sc_kind),
+    .sc_atomic    (sc_req.op == gib_pkg::OP_ATOMIC),
+    .at_ok        (at_t1_ok),
+    .sc_lock_hit  (sc_lock_hit),
+    .rql_hit      (rql_hit),
+    .at_lk_hit    (at_lk_hit),
+    .rqw_valid    (rqw_valid),
+    .rqw_wait     (rqw_wait)
 );
