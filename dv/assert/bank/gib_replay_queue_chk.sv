@@ -8,7 +8,8 @@
 //   wake events (a refetch at T4, a locking entry freed) and the locking entries are tracked
 //   here; an entry written waiting is ready in the next cycle exactly when an event came in
 //   the cycle before its write, a waiting entry exactly in the cycle after an event; none
-//   waits in a second cycle with no refetch lock in the bank; a ready locking entry enters T1
+//   waits in a second cycle in which no refetch lock is held but by locking entries that
+//   wait on WAIT_REFETCH themselves (no event can come); a ready locking entry enters T1
 //   within a bound; the T3 line lock lookup finds exactly the locking entries of the line
 //   other than the request's own (of two locking entries, only the older stops the younger).
 // Latency, handshakes: observes only.
@@ -117,7 +118,8 @@ module gib_replay_queue_chk #(
   logic [Depth-1:0] rf_waiting_q;
   logic rf_waiting_event_q;
   logic rf_outside;  // a set lock may be held outside the queue
-  logic no_lock;  // no refetch lock anywhere in the bank
+  // No refetch lock in the bank but those of locking entries that wait on WAIT_REFETCH
+  logic no_lock;
   logic no_lock_q;
   int unsigned ready_wait_q[Depth];  // cycles a locking entry is ready
   logic [Depth-1:0] ready_over;
@@ -141,7 +143,7 @@ module gib_replay_queue_chk #(
   // lock), T4 freeing a locking entry (its line lock)
   assign rf_event   = rf_t4 || (free_valid && locking_q[free_idx[IdxW-1:0]]);
   assign rf_outside = sc_busy || is_rf(t1_op) || is_rf(s2_op) || is_rf(s3_op) || is_rf(s4_op);
-  assign no_lock    = ((locking_q & in_use) == '0) && !rf_outside;
+  assign no_lock    = ((locking_q & in_use & ~rf_waiting) == '0) && !rf_outside;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -235,16 +237,19 @@ module gib_replay_queue_chk #(
         rf_waiting_q & ~ready_now
     );
 
-  // Progress: the last refetch lock ended at an event in a cycle with a lock; an entry waiting
-  // then is ready in the next cycle, one written in the next cycle (its T3 saw the lock) in
-  // the one after. So in a second cycle without any lock no entry may still wait.
+  // Progress: an entry still waiting in cycle c saw at its T3 (at least two cycles before) a
+  // lock that no event has ended by c - 1, so its holder still holds it in c: a refetch in the
+  // scrub queue or in T1-T4, or another locking entry. A locking entry that waits on
+  // WAIT_REFETCH itself waits on such a holder in turn, and the refetches never wait on each
+  // other in a cycle (Ordering chapter, Why no source a replay waits on is starved). So with
+  // no holder outside the queue and no locking entry that is not itself waiting on
+  // WAIT_REFETCH, no entry may wait; the check allows one cycle more than that argument.
   a_rf_no_lock_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
       (no_lock && no_lock_q) |-> (rf_waiting == '0))
   else
     $error(
-        "gib_replay_queue_chk: WAIT_REFETCH entries %b wait with no refetch lock in the bank",
-        rf_waiting
+        "gib_replay_queue_chk: WAIT_REFETCH entries %b wait, no refetch lock can end", rf_waiting
     );
 
   a_rf_lock_entry_enters :
