@@ -1211,6 +1211,15 @@ Figures and how they are checked
      - ``gib_bank_wdb_chk``
    * - A fill enters T1 only with room in the fill response buffer
      - ``gib_tag_pipe_chk`` (``a_fill_room``)
+   * - A lookup that meets a refetch's set or line lock waits on ``WAIT_REFETCH`` (and only
+       such a lookup); such an entry is woken exactly by a refetch at T4 or a freed locking
+       entry (of the cycle before its write, for a new one), and never waits when no lock
+       can end; the line lock lookup; a refetch at the scrub queue's head, and a ready
+       locking entry, enter T1 within 8,192 cycles in which T1 may take them
+     - ``gib_tag_pipe_chk`` (``a_rf_lock_waits``, ``a_rf_wait_cause``, ``a_rf_enters``),
+       ``gib_replay_queue_chk`` (``a_rf_write_wake_only``, ``a_rf_write_wake_due``,
+       ``a_rf_wake_only``, ``a_rf_wake_due``, ``a_rf_no_lock_wait``, ``a_line_lock``,
+       ``a_rf_lock_entry_enters``); exercised by ``bank_ecc`` and ``top_refetch_fixed_ue``
    * - A write's bytes merge only into an MSHR that is held
      - ``gib_mshr_file_chk`` (``a_slot_write_valid``)
    * - Atomics (every operation, size and endianness; on a miss, behind a pending fill, behind
