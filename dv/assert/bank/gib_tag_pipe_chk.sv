@@ -58,6 +58,8 @@ module gib_tag_pipe_chk #(
     // line, an atomic's lock on the line
     input logic                                            sc_lock_hit,
     input logic                                            rql_hit,
+    // The T3 lookup holds a line-locking entry itself
+    input logic                                            rql_own,
     input logic                                            at_lk_hit,
     // Replay queue write at T4 and its wait condition
     input logic                                            rqw_valid,
@@ -171,9 +173,14 @@ module gib_tag_pipe_chk #(
   logic join4;  // it may be put behind an older entry of its line
   logic rf_wait_ok;
 
-  assign rf_set2  = s2.valid && s2.src == SRC_REFETCH && s2.set == s3.set;
-  assign rf_set4  = s4.valid && s4.src == SRC_REFETCH && s4.set == s3.set;
-  assign lookup3  = s3.valid && src_is_lookup(s3.src);
+  // Bank chapter, T3 table: a refetch in T3 is not locked by a refetch of its set in T2
+  // (behind it), and a lookup holding a line-locking entry is not locked by a refetch of its
+  // own line in T2 or T4 (the line locks' age order decides between them)
+  assign rf_set2 = s2.valid && s2.src == SRC_REFETCH && s2.set == s3.set &&
+      s3.src != SRC_REFETCH && !(rql_own && s2.req.line_addr == s3.req.line_addr);
+  assign rf_set4 = s4.valid && s4.src == SRC_REFETCH && s4.set == s3.set &&
+      !(rql_own && s4.req.line_addr == s3.req.line_addr);
+  assign lookup3 = s3.valid && src_is_lookup(s3.src);
   assign rf_lock3 = lookup3 && (sc_lock_hit || rql_hit || rf_set2 || rf_set4);
 
   always_ff @(posedge clk) begin
@@ -281,6 +288,7 @@ bind gib_tag_pipe gib_tag_pipe_chk #(
     .at_ok        (at_t1_ok),
     .sc_lock_hit  (sc_lock_hit),
     .rql_hit      (rql_hit),
+    .rql_own      (rql_own),
     .at_lk_hit    (at_lk_hit),
     .rqw_valid    (rqw_valid),
     .rqw_wait     (rqw_wait)
