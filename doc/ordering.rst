@@ -260,19 +260,22 @@ other (an entry may be woken by an event of another set; it then waits again at 
 T3). The replays that do come back ready at once, or soon, do so only while causes last
 that do not depend on a refetch: a stale tag read (until the older pass leaves D2), full
 response buffers (until the ports drain them), every allowed way reserved by a snoop entry
-or an atomic with no MSHR valid (until that entry or atomic ends), the guards and
-cache-as-RAM zero-fill passes (one pass). So while a refetch waits in the scrub queue the
-ready replays run dry once those causes end and the refetch enters; the scrub queue's
-refetches wait for nothing else. A refetch's entry in the replay queue, and the requests
-behind its locks, follow: an entry waiting on ``WAIT_REFETCH`` waits for the scrub queue
-or for an entry's free; a locking entry is stopped by older locking entries of its line
-only, not younger ones, besides the ordinary causes; a refetch in T3 is stopped by a
-refetch of its set in T4 (ahead of it, passing T4 that cycle), not by one in T2 behind it
-(if that one is of another line it then allocates nothing in that pass and, unless an L1
-may hold its line, replays, :doc:`bank`, T3 table); a request holding a line-locking entry
-is not locked by a refetch of its own line in T2 or T4 (if that refetch holds an older
-entry, its line lock stops the request instead). No two entries therefore wait on each other, and of the refetches of a set the
-one furthest ahead in the pipeline is never stopped by the others there.
+or an atomic with no MSHR valid (until that entry or atomic ends), the guards, the
+cache-as-RAM zero-fill passes and a refetch that may not allocate behind another (one pass
+each). So while a refetch waits in the scrub queue the ready replays run dry once those
+causes end and the refetch enters; the scrub queue's refetches wait for nothing else. A
+refetch's entry in the replay queue, and the requests behind its locks, follow: an entry
+waiting on ``WAIT_REFETCH`` waits for a scrub queue refetch or for an entry's free (a
+request that met a replayed refetch in T2 or T4 waits for that refetch's free); a locking
+entry is stopped by older locking entries of its line only, not younger ones, besides the
+ordinary causes; a refetch in T3 is stopped by a refetch of its set in T4 (ahead of it,
+passing T4 that cycle), not by one in T2 behind it (if that one is of another line it
+allocates nothing in that pass and, unless an L1 may hold its line, comes back at once as
+an ordinary request, :doc:`bank`, T3 table); a request holding a line-locking entry is not
+locked by a refetch of its own line in T2 or T4 (if that refetch holds an older entry, its
+line lock stops the request instead). So no request waits for the free of an entry that
+waits for it in turn, and of the refetches of a set the one furthest ahead in the pipeline
+is never stopped by the others there.
 
 Merging into an MSHR
 --------------------
