@@ -1247,8 +1247,9 @@ Figures and how they are checked
    * - A fill enters T1 only with room in the fill response buffer
      - ``gib_tag_pipe_chk`` (``a_fill_room``)
    * - A lookup that meets a refetch's set or line lock waits on ``WAIT_REFETCH`` (and only
-       such a lookup); such an entry is woken exactly by a refetch at T4 or a freed locking
-       entry (of the cycle before its write, for a new one), and never waits when no lock
+       such a lookup); such an entry is woken exactly by a refetch from the scrub queue at T4
+       or a freed locking entry (of the cycle before its write, for a new one), and never
+       waits when no lock
        can end; the line lock lookup; a refetch at the scrub queue's head, and a ready
        locking entry, enter T1 within 8,192 cycles in which T1 may take them
      - ``gib_tag_pipe_chk`` (``a_rf_lock_waits``, ``a_rf_wait_cause``, ``a_rf_enters``),
