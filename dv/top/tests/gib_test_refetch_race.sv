@@ -116,6 +116,20 @@ class gib_test_refetch_race extends gib_test_refetch_base;
     line_is(got, mem_line(a), {what, ": install read against the memory data"});
   endtask
 
+  // The one uncorrectable clean line of a case: line x of set s (tag t) in bank b, installed
+  // whole, an error injected into word UE_WORD (way: the way that took it), the log cleared
+  task ue_line(int unsigned b, int unsigned s, longint t, string what, output longint x,
+               output int unsigned way, output bit ok);
+    x = case_line(b, s, t, what);
+    gib_dv_log::info(name, $sformatf("%s: line %010h (bank %0d, set %0d)", what, x, b, s));
+    install(x, what, ok);
+    if (!ok) return;
+    inject_ue(x, b, s, what, way, ok);
+    if (!ok) return;
+    env.cycles(20);
+    ue_log_clear(what);
+  endtask
+
   // The line image of a whole-line read
   function logic [511:0] txn_line(gib_dv_agents_pkg::gib_axi_txn t);
     logic [511:0] d;
@@ -342,15 +356,9 @@ class gib_test_refetch_race extends gib_test_refetch_base;
     longint                        lat;
     bit                            ok;
     nm = env.cfg.mshrs_per_bank;
-    x  = case_line(b, SET_MSHR, TAG_MSHR, what);
-    gib_dv_log::info(name, $sformatf(
-                     "%s: line %010h (bank %0d, set %0d), %0d misses", what, x, b, SET_MSHR, nm));
-    install(x, what, ok);
+    ue_line(b, SET_MSHR, TAG_MSHR, what, x, way, ok);
     if (!ok) return;
-    inject_ue(x, b, SET_MSHR, what, way, ok);
-    if (!ok) return;
-    env.cycles(20);
-    ue_log_clear(what);
+    gib_dv_log::info(name, $sformatf("%s: %0d misses", what, nm));
     r0 = mem_reads(x);
     // One miss per MSHR, each in a set of its own after the line's; a port's misses share an
     // ID (its first UE read's), so that the smallest configuration's ID tables take them all
@@ -435,14 +443,8 @@ class gib_test_refetch_race extends gib_test_refetch_base;
     longint                               mlat;
     logic                          [31:0] st;
     bit                                   ok;
-    x = case_line(b, SET_MAINT, TAG_MAINT, what);
-    gib_dv_log::info(name, $sformatf("%s: line %010h (bank %0d, set %0d)", what, x, b, SET_MAINT));
-    install(x, what, ok);
+    ue_line(b, SET_MAINT, TAG_MAINT, what, x, way, ok);
     if (!ok) return;
-    inject_ue(x, b, SET_MAINT, what, way, ok);
-    if (!ok) return;
-    env.cycles(20);
-    ue_log_clear(what);
     maint_range_line(x, what);
     r0 = mem_reads(x);
     w0 = mem_writes(x);
@@ -509,14 +511,8 @@ class gib_test_refetch_race extends gib_test_refetch_base;
     logic                          [ 63:0] v;
     logic                          [ 31:0] st;
     bit                                    ok;
-    x = case_line(b, SET_WRITE, TAG_WRITE, what);
-    gib_dv_log::info(name, $sformatf("%s: line %010h (bank %0d, set %0d)", what, x, b, SET_WRITE));
-    install(x, what, ok);
+    ue_line(b, SET_WRITE, TAG_WRITE, what, x, way, ok);
     if (!ok) return;
-    inject_ue(x, b, SET_WRITE, what, way, ok);
-    if (!ok) return;
-    env.cycles(20);
-    ue_log_clear(what);
     old = mem_line(x);
     v   = rnd64();
     nw  = merge(old, 512'(v) << (8 * WR_OFF), 64'hFF << WR_OFF);

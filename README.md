@@ -394,25 +394,25 @@ Synthesis (ASAP7, clock 2 ns, timed before placement without wire parasitics):
   synthesis; not run on this tree; no figure.
 - The bank of the smallest configuration on this tree, on its own (`make synth-unit
   UNIT=bank CONFIG=dramless_client SYN_KEEP=children SYN_KEEP_SKIP="u_in u_wdb"`, its blocks
-  kept): 139,904 cells, 20,689 flops, 27 macros; 35,019 cells in no part of
+  kept): 142,320 cells, 20,689 flops, 27 macros; 35,003 cells in no part of
   `SYN_BANK_PARTS` (the bank's own logic 17,894 with the input queues and the write data
-  buffer, the replay queue 8,707, the snoop unit 6,585, the maintenance step unit 1,492, the
-  eager clean 341). Setup -790.1 ps at the slow corner before placement (4,310 failing
-  endpoints over both corners), +344.9 ps at the fast one; hold +2.7 / -8.4 ps before hold
+  buffer, the replay queue 8,708, the snoop unit 6,588, the maintenance step unit 1,472, the
+  eager clean 341). Setup -783.5 ps at the slow corner before placement (3,845 failing
+  endpoints over both corners), +356.0 ps at the fast one; hold +2.7 / -8.4 ps before hold
   repair. The bank's inputs have no register here (the worst paths start at the input
   `pwr.retain`, which in the top comes from a register of the power controller, and run
   through the way liveness into the tag pipeline's T4 logic), and the tag pipeline's T4
   outputs reach the event outputs' dirty count without one (the worst endpoints,
-  `dirty_cnt_q`; per part at the slow corner: event outputs -790.1, tag pipeline -691.3,
-  atomics unit -680.4, replay queue -655.7, data stages -480.7 ps; Targets). The same run on
+  `dirty_cnt_q`; per part at the slow corner: event outputs -783.5, tag pipeline -703.1,
+  atomics unit -677.2, replay queue -591.8, data stages -488.9 ps; Targets). The same run on
   the tree before the refetch-lock wait: 143,568 cells, -692.3 / +394.1 ps, the same failing
   endpoints (-613.2 ps into `dirty_cnt_q`); before the recount repair: 143,275 cells,
   -856.7 ps.
 - Units on their own on this tree (`make synth-unit`, run as the first step of
   `make pnr-unit`, smallest configuration; cells, setup WC / BC before placement): port
   47,754, +29.2 / +433.4 ps (worst `s_arlen` to `s_arready`); register block 24,587,
-  +1,004.0 / +1,223.2 ps; memory interface 27,898, +446.0 / +625.7 ps; tag pipeline 14,737,
-  -978.8 / -58.5 ps (Targets); response buffers 14,464, +383.5 /
+  +1,004.0 / +1,223.2 ps; memory interface 27,898, +446.0 / +625.7 ps; tag pipeline 14,709,
+  -901.0 / -25.8 ps (Targets); response buffers 14,464, +383.5 /
   +604.5 ps; atomics unit 15,902, +422.8 / +628.2 ps; victim buffer 2,348, +578.0 / +692.2
   ps; snoop crossbar 4,022, +1,060.4 / +1,238.2 ps; data stages 7,245, +407.8 / +608.2 ps.
 - Gate-level (`make gls GLS_STAGE=synth`, Icarus, the smallest configuration's synthesized
@@ -458,7 +458,7 @@ registers); the rows not laid out give the previous release's synthesis:
 | data array and SECDED (`data_array`, a part of the bank) | this tree | 11,753 | not routed, two attempts: at the configuration's 45% utilization, detailed placement of 8 buffers added by global routing's repair failed (DPL-0036, the cells between the 12 RAM macros); at 30% (a local setting, not kept), clock-tree synthesis's hold repair reached its buffer limit (RSZ-0060, -84.4 ps at a RAM macro's write data input after 3,817 buffers) | after synthesis +667.0 / +736.2 ps | after synthesis +31.2 / -6.4 ps (before hold repair) |
 | register block (`regs`, clk and pclk) | this tree | 24,587 | not routed: detailed routing killed twice by the machine's memory limit (7.9 GB peak, beside the other runs and CI); after global routing (estimated parasitics) setup +539.3 ps, 0 setup and 0 hold violations | after synthesis +1,004.0 / +1,223.2 ps | after synthesis +32.3 / -6.8 ps (before hold repair) |
 | slave port (`port`) | this tree | 47,754 | not routed: detailed routing killed twice by the machine's memory limit (11.3 GB peak beside other runs); after global routing (estimated parasitics) setup +13.0 ps, 0 setup and 0 hold violations | after synthesis +29.2 / +433.4 ps | after synthesis +38.3 / -6.5 ps (before hold repair) |
-| tag pipeline with tag and LRU arrays, snoop directory and snoop unit (`tag_pipe`, a part of the bank) | this tree | 14,737 | synthesized only, FAIL on setup at both corners (not laid out: it cannot pass) | after synthesis -978.8 / -58.5 ps | after synthesis -2.3 / -11.3 ps (before hold repair) |
+| tag pipeline with tag and LRU arrays, snoop directory and snoop unit (`tag_pipe`, a part of the bank) | this tree | 14,709 | synthesized only, FAIL on setup at both corners (not laid out: it cannot pass) | after synthesis -901.0 / -25.8 ps | after synthesis -2.3 / -11.3 ps (before hold repair) |
 | MSHR file (`mshr_file`, a part of the bank) | not laid out on this release's trees | 33,372 (previous release's synthesis) | not laid out | | |
 
 Not laid out on this tree: the MSHR file (33,372 cells in the previous release's synthesis;
@@ -471,9 +471,10 @@ twice by the machine's memory limit (11.3 GB peak beside three other runs, at 20
 its first pass); after global routing its setup slack was +13.0 ps with estimated parasitics,
 so its ARREADY path (`s_arlen` to `s_arready`, +29.2 ps after synthesis, through the ACE
 decode and the tracking read acceptance) is likely to fail after routing. The tag pipeline was
-synthesized only: it fails setup (-978.8 ps at the slow corner, -58.5 ps at the fast one, 737
-failing endpoints; worst from the input `shut_pend` through the T4 decisions to the outputs
-`mx_dis_en`, `d1_op`, `mx_keep_own` and `dirty_inc`), so its layout cannot pass. A second
+synthesized only: it fails setup (-901.0 ps at the slow corner, -25.8 ps at the fast one, 724
+failing endpoints; worst from the live configuration input `regs[1076]` through the T4
+decisions to the outputs `dirty_inc`, `d1_op`, `mx_dis_en` and `mx_keep_own`), so its layout
+cannot pass. A second
 attempt at its timing, moving the D1 register into the tag pipeline and giving T4 registered
 copies of the way state, the step pass kind and the MSHR valid vector (no cycle changed, every
 test's figures identical), made it worse (-910.8 ps after synthesis, 675 failing endpoints
@@ -681,7 +682,7 @@ Targets and sign-off not met or not measured:
   and 60,000 for a unit laid out on its own): missed. The previous release's two attempts
   reached 233,580 (best) and 251,732; the storage rule of this release takes the smallest
   configuration to 458,666 cells (Synthesis). Every part of the bank is under 60,000 (the
-  largest, the MSHR file, 33,372), but 35,019 cells of the bank's own logic on this tree
+  largest, the MSHR file, 33,372), but 35,003 cells of the bank's own logic on this tree
   (write data buffer, replay queue, input queues, snoop unit, maintenance step unit; the
   event outputs are a part since this tree) belong to no part, so the bank is laid out whole; the
   prefetcher is 66,531 cells, 6,531 over, its delta table holding 4,554 of its 10,770 flops.
@@ -696,9 +697,9 @@ Targets and sign-off not met or not measured:
   tag pipeline (fails setup after synthesis; below) and the prefetcher (not laid out: about
   18 GB); not laid out on this tree: the MSHR file, the request crossbar (its runs on this
   tree were stopped in detailed routing) and the rest of the bank's own logic, which belongs
-  to no part (35,019 cells on this tree). The event outputs meet timing on their own, at the
+  to no part (35,003 cells on this tree). The event outputs meet timing on their own, at the
   constraints' port delays, but in the bank the tag pipeline's T4 outputs reach their
-  dirty-line count without a register (-790.1 ps after the bank's synthesis; below).
+  dirty-line count without a register (-783.5 ps after the bank's synthesis; below).
   `make gls` passes on the
   synthesized netlist of the smallest configuration (`GLS_STAGE=synth`, the previous
   release's tree), not on a routed one.
@@ -716,7 +717,7 @@ Targets and sign-off not met or not measured:
   masks, way enables, locked ways, snoop enables), the MSHR lookup, the victim buffer's CAM,
   the atomics and snoop unit's locked ways and the replay lookup, and its T4 outputs (dirty
   count, exclusive monitor, snoop allocation, D1 operation) leave it without a register. So
-  the tag pipeline misses setup: -978.8 ps at the slow corner and -58.5 ps at the fast one
+  the tag pipeline misses setup: -901.0 ps at the slow corner and -25.8 ps at the fast one
   after synthesis on this tree (`make synth-unit UNIT=tag_pipe`; previous release's layout
   -283.7 ps). Two attempts: the previous release's layout, and on this tree a boundary
   rework with no cycle change (the D1 register moved into the tag pipeline; T4 given
@@ -742,11 +743,11 @@ Targets and sign-off not met or not measured:
 - Long seeds of the full-system test (`make test-system`, 20,000 transactions a port): seeds
   13 to 16 of both configurations (`top_system_l13` to `top_system_l16` and their `_client`
   twins, 85 s to 184 s each) pass on the tree with the refetch line lock before the snoop
-  filter was merged, seeds 11 and 12 on the previous tree. On this tree's recount repair,
-  before the quiesce sequencer's deny after the clean and the test-code changes after it,
-  `make test-system` ran all 20 long seeds (plain and coherent variants): 19 pass and
-  `top_system_l14_client` hangs (the livelock of a FIXED read over an uncorrectable word,
-  Known issues); they were not run on the final tree.
+  filter was merged, seeds 11 and 12 on the previous tree. On this tree's RTL, before the
+  last change to the refetch race test's setup code and this README, `make test-system`
+  (`-j7`, 8 cores) ran all 20 long seeds (plain and coherent variants): all 20 pass,
+  `top_system_l14_client` among them (194 s), which hung before the refetch-lock wait; 94 s
+  to 349 s each.
   The coherent variant of the full-system test (`top_system_coh_s1` to `_s4` and their
   `_client` twins, L1 models on the coherent ports) injects two-bit data errors into clean
   lines of the L1s' sets too (refetches of held lines and their back-invalidations), and
