@@ -80,7 +80,7 @@ package gib_bank_pkg;
     WAIT_BW       = 4'd9,   // until partition wait_idx may allocate (bandwidth cap, reserve)
     WAIT_SNP      = 4'd10,  // until snoop entry wait_idx is freed (or times out)
     WAIT_SNP_ANY  = 4'd11,  // until a snoop entry is free
-    WAIT_REFETCH  = 4'd12   // until a refetch passes T4 or T4 frees a line-locking entry
+    WAIT_REFETCH  = 4'd12   // until a scrub queue refetch passes T4 or T4 frees a locking entry
   } wait_e;
 
   // Bandwidth regulation: partitions that may not allocate an MSHR now, per kind of miss

@@ -8,13 +8,13 @@
 //   locks its line instead (lk_hit, looked up at T3) until it is freed. A waiting entry becomes
 //   ready when its condition clears (MSHR, victim entry, atomic's line lock or snoop entry
 //   released, now or one cycle before, or not held; any MSHR or victim entry free; any MSHR
-//   released; response room; predecessor freed; bw_open; WAIT_REFETCH: a refetch at T4 or a
-//   locking entry freed, after the entry's T3). A fill entering T1 (mshr_soon) releases its MSHR
-//   at its T4, three cycles later: it wakes the requests waiting for any MSHR at once, so that
-//   they reach T4 just after the release; a failed fill marks the tracking reads waiting for it
-//   (they re-enter with its response, out_fresp). Ready entries re-enter T1 oldest first (age
-//   matrix: the order of first writes; an atomic at the head is offered only while T1 admits
-//   one, atomic_ok); an issued entry stays allocated until T4 frees or re-waits it.
+//   released; response room; predecessor freed; bw_open; WAIT_REFETCH: a scrub queue refetch
+//   at T4 or a locking entry freed, after the entry's T3). A fill entering T1 (mshr_soon)
+//   releases its MSHR at its T4, three cycles later: it wakes the requests waiting for any MSHR
+//   at once, so that they reach T4 just after the release; a failed fill marks the tracking
+//   reads waiting for it (they re-enter with its response, out_fresp). Ready entries re-enter
+//   T1 oldest first (age matrix: the order of first writes; an atomic at the head is offered
+//   only while T1 admits one, atomic_ok); an issued entry stays until T4 frees or re-waits it.
 // Latency: an entry written at T4 is ready at the earliest in the next cycle. Handshakes:
 //   out_valid/out_ready (T1 took the entry); T1 admits a new request only while free_count
 //   covers every request in flight without an entry.
