@@ -485,26 +485,19 @@ stages 1.2 ps).
 Verification figures (`.ci/run` on a clean clone with an empty HOME, on this machine's 8
 cores):
 
-- The run of this tree's code (tree d69a678; test classes and the README changed after it,
-  below): `make elab` 2 of 2, `make lint` 92 of 92, `make formal` 7 of 7 (bank credits, MSHR
-  allocator, prefetch buffer, Q-channel states, weighted crossbar arbiter, FIFO data order,
-  round-robin arbiter); `make test` (coverage-instrumented models) 590 passed, 0 failed, 10
-  known failing; `make coverage`: lines 99.0%, branches 98.4% of `rtl/` (every exclusion
-  reasoned in `dv/coverage/exclusions.txt`), test-plan cover points 55 of 55; `make mutants`
-  46 killed, 2 proved equivalent (SymbiYosys miters, `dv/mutants/equiv.sh`), 1 waived with
-  its reason, none survived (49 deliberate one-line faults, `dv/mutants/rtl.tsv` 30 over the
-  units with 15 in control logic and `dv/mutants/cells.tsv` 19 in the common cells, each
-  applied to a copy only). CI passed. After the run only test classes changed (the new
-  recount, dirty-count and lockdown tests call shared helpers of their bases: the
-  maintenance command's start and wait, the `PWR_STATUS.CLEAN` check, the specification's
-  bank hash, the quiesce policy write; every check kept) and the README: 232 tests of the
-  classes that derive from the changed bases were rerun with `make test TESTS=...` on the
-  change before its merge (227 pass, the 5 known failing among them fail on the same
-  checks), and 5 on the merged tree (3 pass, `top_refetch_fixed_ue` and its `_client` twin
-  known failing on the same checks); after that the release-and-enable recount test's two
-  cases share their closing quiesce in one task (`top_recount_release` and its `_client`
-  twin and `top_recount_parity_client` rerun: 3 pass), and `make lint` passes; the rest was
-  not rerun.
+- The run of this tree (tree bf3e831; after it only comments of two RTL files, with no logic
+  change, and this README changed): `make elab` 2 of 2, `make lint` 92 of 92, `make formal`
+  7 of 7 (bank credits, MSHR allocator, prefetch buffer, Q-channel states, weighted crossbar
+  arbiter, FIFO data order, round-robin arbiter); `make test` (coverage-instrumented models)
+  602 passed, 0 failed, 8 known failing; `make coverage`: lines 98.9%, branches 98.3% of
+  `rtl/` (every exclusion reasoned in `dv/coverage/exclusions.txt`), test-plan cover points
+  55 of 55; `make mutants` 46 killed, 2 proved equivalent (SymbiYosys miters,
+  `dv/mutants/equiv.sh`), 1 waived with its reason, none survived (49 deliberate one-line
+  faults, `dv/mutants/rtl.tsv` 30 over the units with 15 in control logic and
+  `dv/mutants/cells.tsv` 19 in the common cells, each applied to a copy only). CI passed in
+  1,229 s for elab, test, lint, formal and coverage plus 592 s for the mutants, 30.4 minutes
+  on 8 cores (not measured on 2 cores). After the run the two changed comments were checked
+  with the format check and the line-length check only.
 - Verilator counts statements in procedural blocks and `?:` arms only, not continuous
   assignments; toggle coverage is not measured.
 - CI time of that run: 1,123 s for the first target and 275 s for `make mutants`, 23.3
