@@ -500,9 +500,9 @@ cores):
   with the format check and the line-length check only.
 - Verilator counts statements in procedural blocks and `?:` arms only, not continuous
   assignments; toggle coverage is not measured.
-- CI time of that run: 1,123 s for the first target and 275 s for `make mutants`, 23.3
-  minutes from start to end on 8 cores, beside two helpers' test runs (no layout): within the
-  half-hour aim on 8 cores. It was not measured on two cores.
+- CI time of that run: 30.4 minutes from start to end on 8 cores (real 30 min 22 s; 200 CPU
+  minutes of user time), with nothing else running: just over the half-hour aim on 8 cores.
+  It was not measured on two cores.
 
 ## Known issues
 
@@ -728,8 +728,9 @@ Targets and sign-off not met or not measured:
   pair across a crossbar: either costs a cycle and the read hit latency is at its 10-cycle
   limit (crossbar chapter, Decision); no path runs from one unit's state through the crossbar
   into another unit's RAM pins.
-- CI time: 23.3 minutes on 8 cores (Verification figures); not measured on two cores, where
-  it is likely to be well over the half-hour aim (the run uses about 135 CPU minutes).
+- CI time: 30.4 minutes on 8 cores (Verification figures), just over the half-hour aim;
+  not measured on two cores, where it is likely to be well over it (the run uses about 200
+  CPU minutes of user time).
 - Whole-cache clean of a clean cache: 264 cycles for the 256 sets of a bank, exactly the
   maintenance chapter's limit of sets + 8 cycles (`top_maint_whole`); back-to-back atomics
   run at exactly the floor of one per four cycles, with no margin.
