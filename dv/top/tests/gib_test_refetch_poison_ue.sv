@@ -83,14 +83,7 @@ class gib_test_refetch_poison_ue extends gib_test_refetch_fixed_ue;
                      output bit ok);
     int unsigned ndone;
     longint      lat;
-    lat   = 0;
-    ndone = 0;
-    while (ndone < ts.size() && lat < n) begin
-      env.cycles(1);
-      lat++;
-      ndone = 0;
-      foreach (ts[i]) if (ts[i].t_done >= 0) ndone++;
-    end
+    wait_answered(ts, n, ndone, lat);
     ok = (ndone == ts.size());
     expect_true(
         ok, $sformatf(

@@ -34,14 +34,7 @@ class gib_test_refetch_probe extends gib_test_refetch_fixed_ue;
   task wait_reads(gib_dv_agents_pkg::gib_axi_txn ts[$], int unsigned b, string what, output bit ok);
     int unsigned ndone;
     longint      lat;
-    lat   = 0;
-    ndone = 0;
-    while (ndone < ts.size() && lat < FIXED_LIMIT) begin
-      env.cycles(1);
-      lat++;
-      ndone = 0;
-      foreach (ts[i]) if (ts[i].t_done >= 0) ndone++;
-    end
+    wait_answered(ts, FIXED_LIMIT, ndone, lat);
     ok = (ndone == ts.size());
     expect_true(ok, $sformatf(
                 "%s: %0d of %0d reads answered after %0d cycles (limit %0d)",
