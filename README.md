@@ -486,7 +486,8 @@ Verification figures (`.ci/run` on a clean clone with an empty HOME, on this mac
 cores):
 
 - The run of this tree (tree bf3e831; after it only comments of two RTL files, with no logic
-  change, and this README changed): `make elab` 2 of 2, `make lint` 92 of 92, `make formal`
+  change, this README and two test classes changed: the poison and probe refetch tests' read
+  waits call the refetch base's bounded wait, and those six tests were rerun and pass): `make elab` 2 of 2, `make lint` 92 of 92, `make formal`
   7 of 7 (bank credits, MSHR allocator, prefetch buffer, Q-channel states, weighted crossbar
   arbiter, FIFO data order, round-robin arbiter); `make test` (coverage-instrumented models)
   602 passed, 0 failed, 8 known failing; `make coverage`: lines 98.9%, branches 98.3% of
